@@ -1,0 +1,177 @@
+Redgum-LL microarchitecture
+===========================
+
+These notes give the timing of every signal that passes between units inside
+``rgl_link``. What is seen at the ports is in the interface specification; the
+names below are the wires of ``rgl_link.v`` and the fields of ``rgl_defs.vh``.
+
+Cycle names
+-----------
+
+We name cycles relative to an event at the port. A register loaded at the end
+of cycle *n* is visible in cycle *n+1*.
+
+Transmit, relative to the cycle T0 in which a client beat is accepted
+(``s_tx_valid`` and ``s_tx_ready`` both high):
+
+======  ==============================================================
+cycle   work
+======  ==============================================================
+T0      accept, credit-ready flags applied, charges start
+T1      beat visible in the packer's stage-1 register; prefixes formed;
+        queued words and the beat's words placed into the flit share
+        through the rotator; slot use known (``rp_slot_new``)
+T2      flit register visible (``pk_flit_words``); CRC and parity terms
+        of the payload region (``tp_pay_crc``, ``tp_pay_parity``);
+        replay row written (new flit) or read (resend)
+T3      payload from the stage-3 copy or from the replay row; link payload
+        assembled; CRC and parity completed; ``tp_flit`` presented
+T4      PHY output register (``phy_tx_data``) holds the beat
+======  ==============================================================
+
+Receive, relative to the cycle R0 in which the flit's last beat is on
+``phy_rx_data``:
+
+======  ==============================================================
+cycle   work
+======  ==============================================================
+R1      assembled flit visible (``ls_rx_flit``); syndromes, locate and
+        correct
+R2      corrected payload visible (``fe_flit_words``, ``fe_flit_count``);
+        sequencer selects the unpacker input (arrival or release);
+        unpacker decodes every word as a prefix and starts pointer
+        doubling; CRC tree
+R3      CRC compare, link payload decode; unpacker finishes exit carry and
+        prefix mask for every entry offset
+R4      ``fe_good`` and ``fe_lp`` visible; sequencer decision
+        (``sq_upk_deliver``); unpacker selects by its carry register
+R5      formatter packs segments
+R6      ``m_rx_*`` output register holds the first words
+======  ==============================================================
+
+So the transmit latency is exactly 4 cycles and the receive latency exactly 6
+cycles after the last beat, at x16 on the large build.
+
+Transmit framing
+----------------
+
+``rgl_width_ctrl`` owns the transmit flit framing. Its outputs are registered
+and aligned with T1, the cycle in which a share is placed:
+
+* ``wc_tx_run`` is high while flit slots run. It changes only at a slot
+  boundary, so a slot that has started always completes its shares, even if
+  the PHY drops ready. Beats that reach the output register while
+  ``phy_ready`` is low are dropped by the PHY and recovered by replay.
+* ``wc_tx_slot_start`` and ``wc_tx_slot_end`` mark the first and last share of
+  a flit slot. At x16 on the large build both are high in every cycle.
+* ``wc_tx_share`` is the share (beat) index within the flit and
+  ``wc_tx_width`` the width code in force for that flit.
+
+Share *k* of a flit at *W* lanes holds payload words 4Wk up to
+min(4W(k+1), 59) - 1. The flit is sent as 16/W beats and beat *k* carries
+flit bytes 16Wk to 16W(k+1) - 1.
+
+Packer
+------
+
+``rp_slot_new`` is driven by the replay unit in every share cycle (T1) of a
+slot that was given to new data. In those cycles the packer moves up to one
+share of words from its queue, then from the stage-1 beat, into the flit
+register. Words are taken in stream order and a packet's prefix is written
+when its first word is placed. The packer clears the flit register at the
+start of each slot, so unused words are zero.
+
+If a share is not filled while a packet is open (the client paused in the
+middle of a packet), the flit closes: later shares of the slot place nothing
+and the used-word count stays where it is. If a share is not filled at a
+packet boundary, the rest of the share is padding (zero words) and later
+shares go on placing words. The used-word count is the index after the last
+placed word that is not padding.
+
+In T2 the packer presents ``pk_flit_words`` (the flit register),
+``pk_flit_count``, ``pk_share_valid`` and ``pk_share`` (the share placed in
+T1) and ``pk_flit_done`` (that share was the slot's last). These follow the
+framing in every slot, so they also mark slots not given to new data, whose
+count is zero. ``pk_accept`` is high in T0.
+
+The packer accepts a beat only when the link is active, ``rp_row_free`` is
+set, its queue is below its threshold (all three registered) and, for every
+class that starts a packet in the beat, ``credit_ready`` is set. After the
+link leaves the active state the rest of an open packet is accepted and
+dropped.
+
+Replay and slot scheduling
+--------------------------
+
+The replay unit decides each slot's use in the slot's first share cycle (T1)
+from its registered state: selective resend, then go-back-N, then new data,
+then NOP. While the link is not active every slot carries an init flit.
+
+A new flit is written to its row (sequence number modulo the row count) in T2
+of the slot's last share, if ``pk_flit_count`` is not zero, with the payload
+words, the used-word count and the CRC and parity terms of the payload region
+(``tp_pay_crc``, ``tp_pay_parity``). A resend reads its row in T2 of the
+slot's first share. Each slot does one access, and a slot's access is always
+later than the previous slot's, so one single-port row suffices.
+
+In T3 the replay unit presents ``rp_out_valid`` and ``rp_out_share`` for the
+share, ``rp_out_resend`` (words, count, CRC and parity terms come from the
+row read), ``rp_out_payload`` (the flit is sequenced) and ``rp_out_seq``. The
+payload flag and the sequence number must be valid in the last share's T3.
+
+Link payload and protection
+---------------------------
+
+Tx protect keeps a stage-3 copy of the packer's flit register and terms, and
+in T3 takes either that copy or the row read. The CRC and the RS parity are
+linear, so both are split into the term of the payload region (computed in
+T2 and stored with the row) and the term of the link payload and CRC bytes
+(computed in T3). A resent flit thus carries a fresh acknowledgement and
+message at the cost of a small tree only.
+
+In the last share's T3 tx protect assembles the link payload: the used-word
+count (63 for an init flit, 0 for a NOP), the sequence number of a payload
+flit, ``sq_ack`` (the next sequence number the local receiver expects) and one
+message. Messages come from three sources, each holding ``*_msg_valid`` and
+``*_msg`` until a ``*_msg_taken`` pulse: the sequencer (nak and held range),
+width control (L0p) and flow control (credit updates, and init messages while
+the link is not active). While the link is active the priority is sequencer,
+width control, flow control; otherwise only flow control's init message is
+sent. ``tp_flit`` with ``tp_flit_valid`` and ``tp_share`` is combinational in
+T3; the lane striper registers the beat into ``phy_tx_data``.
+
+Receive path
+------------
+
+The lane striper restarts beat phase and flit index on the first valid beat
+after ``phy_ready`` rises and presents each assembled flit in R1 with
+``ls_rx_flit_valid``. The FEC unit presents the corrected payload and the used
+word count in R2 (not yet CRC-checked) and, in R4, ``fe_lp_valid`` for every
+flit, ``fe_good`` and the corrected link payload ``fe_lp``. Every unit that
+acts on the link payload (replay, flow control, width control, sequencer)
+does so in R4 and only when ``fe_good`` is set.
+
+The sequencer drives the unpacker input in R2: normally the arriving flit
+straight from the FEC unit, or a flit released from the hold buffer, which
+then takes the place of the arrival (the arrival is held). In R4 it drives
+``sq_upk_deliver`` for the flit it gave the unpacker two cycles earlier. Only
+delivered flits move the unpacker's carry. ``sq_ack`` is the release pointer.
+
+The unpacker returns credits per pool as ``up_ret_hdr`` (packets) and
+``up_ret_data`` (body words) once a packet's last word has left ``m_rx``. Flow
+control returns non-posted header credits on ``m_rx_np_done`` instead.
+
+Link state
+----------
+
+Flow control owns the link state. ``fc_link_active`` is high in the active
+state; ``fc_link_reset`` is a one-cycle pulse when the link leaves the active
+state. On that pulse every unit discards its link state (sequence numbers,
+replay rows, hold slots, credits, queued words, the unpacker's carry), and it
+keeps it discarded until the link is active again.
+
+Events
+------
+
+Each unit reports events as one-cycle pulses, at most one per counter per
+cycle. ``rgl_link`` gathers them into the counter vector of the registers.

@@ -1,0 +1,13 @@
++incdir+rtl
+rtl/rgl_ram_1rw.v
+rtl/rgl_tx_packer.v
+rtl/rgl_tx_protect.v
+rtl/rgl_replay.v
+rtl/rgl_lane_stripe.v
+rtl/rgl_width_ctrl.v
+rtl/rgl_rx_fec.v
+rtl/rgl_rx_sequencer.v
+rtl/rgl_rx_unpacker.v
+rtl/rgl_flow_control.v
+rtl/rgl_regs.v
+rtl/rgl_link.v
