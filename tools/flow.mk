@@ -1,0 +1,103 @@
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+SHELL := /bin/bash
+
+BUILD_DIR ?= $(ROOT)/build
+LOG_DIR ?= $(BUILD_DIR)/logs
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7 = $(FLOW_HOME)/platforms/asap7
+
+# DESIGN
+TOP = rgl_link
+RTL_LIST = rtl/rgl_link.f
+RTL_WORDS = $(shell sed -e 's://.*::' -e 's:#.*::' $(ROOT)/$(RTL_LIST) 2>/dev/null)
+RTL_SOURCES = $(filter-out %fakeram%,$(RTL_WORDS))
+MACRO_PORTS = $(ASAP7)/verilog/fakeram7_256x256.sv $(ASAP7)/verilog/fakeram7_64x256.sv
+
+# CHECK REPORTING
+# $(call check,NAME,COMMAND) prints PASS NAME or FAIL NAME, or KNOWN NAME for
+# a failure listed in KNOWN_FAIL, and sets st=1 on FAIL. The output goes to
+# $(LOG_DIR)/NAME.log, whose own result lines are shown indented.
+check = mkdir -p $(LOG_DIR); \
+  if ( $(2) ) >$(LOG_DIR)/$(1).log 2>&1; then r=PASS; \
+  elif [ -n "$(filter $(1),$(KNOWN_FAIL))" ]; then r=KNOWN; \
+  else r=FAIL; st=1; fi; \
+  echo "$$r $(1)"; grep -E '^(PASS|FAIL|KNOWN) ' $(LOG_DIR)/$(1).log | sed 's/^/  /'; \
+  [ $$r = PASS ] || { echo "  log $(LOG_DIR)/$(1).log:"; tail -n 5 $(LOG_DIR)/$(1).log | sed 's/^/    /'; };
+
+# SIMULATOR
+SIM = poppy
+SIM_FLAGS ?=
+SIM_TIMEOUT ?= 300
+SIM_STATUS_DIR ?= $(BUILD_DIR)/sim
+
+# $(call sim_random_start,SEED,MODULE): every register of MODULE starts at a
+# value drawn from SEED
+sim_random_start = --two-state=random:$(1) --two-state-module $(2)
+
+# $(call sim_run,NAME,SEED,ARGS) compiles and runs from the root folder. It
+# passes only when the run ends by $$finish with no error or failed assertion.
+# The status file holds the error count and how the run ended; a killed
+# mutant is told by a count above zero.
+sim_run = cd $(ROOT) && mkdir -p $(SIM_STATUS_DIR) && rm -f $(SIM_STATUS_DIR)/$(1).status && \
+  timeout $(SIM_TIMEOUT) $(SIM) sim $(SIM_FLAGS) --seed $(2) \
+    --status $(SIM_STATUS_DIR)/$(1).status --status-ended $(3); \
+  rc=$$?; s=$$(tr '\n' ' ' <$(SIM_STATUS_DIR)/$(1).status 2>/dev/null); \
+  echo "simulator exit $$rc, status: $$s"; \
+  [ $$rc -ne 124 ] || echo "wall-clock timeout after $(SIM_TIMEOUT) s"; \
+  [[ $$rc -eq 0 && "$$s" == "ran 0 finish "* ]]
+
+# $(call sim_build,LANES): the RTL alone, compiled by the simulator
+sim_build = cd $(ROOT) && $(SIM) elab $(SIM_FLAGS) -f $(RTL_LIST) --top $(TOP) -G LANES=$(1)
+
+# $(call top_test,TEST,SEED): dv/tb runs TEST, chosen by +test=TEST, with
+# the design starting from a random state
+TB_LIST = dv/tb/tb.f
+TB_TOP = tb
+top_test = $(call sim_run,top-$(1),$(2),-f $(TB_LIST) --top $(TB_TOP) +test=$(1) $(call sim_random_start,$(2),$(TOP)))
+
+# ELABORATION
+# The macros are trusted port declarations, so their simulation models
+# stay out.
+ELAB = gatesyn lint --rules chip --no-latches
+elab_cmd = cd $(ROOT) && $(ELAB) --top $(TOP) -G LANES=$(1) -D RGL_USE_MACROS \
+  $(addprefix --ours ,$(MACRO_PORTS)) --empty-blackboxes $(RTL_SOURCES)
+
+# SYNTHESIS
+SYNTH = gatesyn
+SYNTH_DIR = $(BUILD_DIR)/synth
+SYNTH_THREADS ?= $(shell nproc)
+synth_cmd = cd $(ROOT) && FLOW_HOME=$(FLOW_HOME) $(SYNTH) tools/synth.tcl $(1) $(SYNTH_DIR) $(SYNTH_THREADS)
+
+# EQUIVALENCE
+# The synthesized netlist against a reference of the RTL, macros compared at
+# their pins. The checker refuses inputs in its working folder, so they lie
+# one folder below it.
+EQUIV = eqcheck
+EQUIV_DIR = $(BUILD_DIR)/equiv
+CELL_LIBS = $(foreach group,SIMPLE AO OA INVBUF SEQ,$(wildcard $(ASAP7)/lib/NLDM/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
+equiv_cmd = rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_DIR)/in && cd $(ROOT) && \
+  $(SYNTH) ref --top $(TOP) -G LANES=$(1) -D RGL_USE_MACROS --empty-blackboxes \
+    --findings $(EQUIV_DIR)/in/ref.findings -o $(EQUIV_DIR)/in/ref.v $(MACRO_PORTS) $(RTL_SOURCES) && \
+  cp $(SYNTH_DIR)/rgl_link.v $(EQUIV_DIR)/in/net.v && cp -r $(SYNTH_DIR)/stages $(EQUIV_DIR)/in/stages && \
+  cd $(EQUIV_DIR) && { \
+    echo "input_paths:"; \
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+    echo "verilog_design1_top: '$(TOP)'"; \
+    echo "verilog_design2_top: '$(TOP)'"; \
+    echo "liberty_files:"; printf '  - %s\n' $(CELL_LIBS); \
+    echo "mode: replace"; \
+    echo "golden_x: free"; \
+    echo "coarse_cells: true"; \
+    echo "clock: ['clk']"; \
+    echo "hints: ['in/stages']"; \
+    echo "budget_wall_s: 1800"; } >job.yaml && \
+  $(EQUIV) --config job.yaml
+
+# PLACE AND ROUTE
+# The stock flow with the router in OpenROAD's place, from the synthesized
+# netlist and the layout settings in syn/config.mk. Not run yet.
+PNR = laypnr
+PNR_DIR = $(BUILD_DIR)/pnr
+pnr_cmd = cd $(ROOT) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$$(command -v $(PNR)) SYNTH_NETLIST_FILES=$(SYNTH_DIR)/rgl_link.v $(1)

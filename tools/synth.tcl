@@ -1,0 +1,62 @@
+lassign $argv lanes out_dir threads
+if {$lanes eq ""} { set lanes 16 }
+if {$out_dir eq ""} { set out_dir build/synth }
+if {$threads eq ""} { set threads 1 }
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+file mkdir $out_dir
+set_thread_count $threads
+
+# LIBRARIES
+# RVT cells at the slow corner, the macros last because the first file sets the units
+foreach group {SIMPLE AO OA INVBUF SEQ} {
+  read_liberty [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
+}
+read_liberty $lib_dir/fakeram7_256x256.lib $lib_dir/fakeram7_64x256.lib
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# RTL
+set list_file [open rtl/rgl_link.f]
+set words [regsub -all {//[^\n]*} [read $list_file] ""]
+close $list_file
+set sources {}
+foreach word $words {
+  if {[regexp {^\+incdir\+([^+]+)} $word -> dir]} {
+    read_rtl -include $dir
+  } elseif {![string match *fakeram* $word]} {
+    lappend sources $word
+  }
+}
+read_rtl -top rgl_link -define RGL_USE_MACROS -parameter LANES=$lanes {*}$sources
+set_reset_inputs rst_n
+set_design_rules -same_polarity
+
+read_sdc syn/rgl_link.sdc
+synthesize -stages $out_dir/stages
+write_netlist $out_dir/rgl_link.v
+
+# REPORTS
+report_design_area > $out_dir/area.rpt
+report_cell_usage >> $out_dir/area.rpt
+report_checks -path_count 10 -format end > $out_dir/timing.rpt
+report_checks >> $out_dir/timing.rpt
+
+# worst paths ending in each unit, by instance name of the top level
+set top_file [open rtl/rgl_link.v]
+set units [regexp -all -inline {(?:\)|rgl_\w+)\s+(u_\w+)\s*\(} [read $top_file]]
+close $top_file
+foreach {match unit} $units {
+  set ends [get_cells -quiet $unit.*]
+  puts "unit $unit: [llength $ends] cells"
+  if {[llength $ends] > 0} {
+    report_checks -to $ends -path_count 3 -format end > $out_dir/timing_$unit.rpt
+    report_checks -to $ends >> $out_dir/timing_$unit.rpt
+  }
+}
+report_checks -to [all_outputs] > $out_dir/timing_outputs.rpt
+
+set slack [worst_slack -max]
+puts [format "worst setup slack %.1f ps" $slack]
+if {$slack < 0} {
+  puts [format "setup slack is negative at %.1f MHz" [expr {1e6 / [get_property [get_clocks clk] period]}]]
+  exit 1
+}
