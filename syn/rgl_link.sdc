@@ -1,0 +1,24 @@
+# CLOCK
+# Times are in ps, the unit of the ASAP7 libraries. 437.5 MHz.
+set clk_period 2286
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# PORT BUDGETS
+# Logic outside the block takes up to a fifth of the period on each side.
+# The least input delay is the clock-to-output time of a flop at the fast
+# corner. The hold time of the flops that outputs feed is taken as zero.
+set io_max [expr {0.2 * $clk_period}]
+set in_min 30
+set out_min 0
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+
+set_input_delay -clock clk -max $io_max $inputs
+set_input_delay -clock clk -min $in_min $inputs
+set_output_delay -clock clk -max $io_max [all_outputs]
+set_output_delay -clock clk -min $out_min [all_outputs]
+
+# RESET
+# rst_n reaches every control register through one net that stays unbuffered
+# until placement repairs it, so its paths are left untimed and only the other
+# ports are timed.
+set_false_path -from [get_ports rst_n]
