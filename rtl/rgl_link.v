@@ -204,7 +204,7 @@ module rgl_link #(
   assign events[`RGL_CNT_SEL_RESENDS] = rp_ev_sel_resend;
   assign events[`RGL_CNT_GBN_RESENDS] = rp_ev_gbn_resend;
   assign events[`RGL_CNT_TIMER_EXPIRIES] = rp_ev_timer_expiry;
-  assign events[`RGL_CNT_RETRAINS] = phy_retrain;
+  assign events[`RGL_CNT_RETRAINS] = rp_ev_retrain | rg_retrain_req;
   assign events[`RGL_CNT_L0P_DONE] = wc_ev_l0p_done;
   assign events[`RGL_CNT_L0P_REJECTED] = wc_ev_l0p_rejected;
   assign events[`RGL_CNT_L0P_ABANDONED] = wc_ev_l0p_abandoned;
@@ -526,7 +526,7 @@ module rgl_link #(
       .ev_link_down       (fc_ev_link_down),
       .ev_bad_flit        (fe_ev_bad),
       .ev_replay          (rp_ev_timer_expiry),
-      .ev_retrain         (phy_retrain),
+      .ev_retrain         (rp_ev_retrain | rg_retrain_req),
       .ev_l0p_done        (wc_ev_l0p_done),
       .ev_l0p_fail        (wc_ev_l0p_rejected | wc_ev_l0p_abandoned),
       .ev_protocol        (fc_ev_protocol | up_ev_protocol),

@@ -1,0 +1,207 @@
+Redgum-LL design review
+=======================
+
+We had the plan reviewed twice before design work, each time by reviewers who
+had only the requirements and the plan. They worked concrete cases through it
+and reported only faults they could show. The first review found twelve
+faults (F1 to F12) and the second six more (S1 to S6). Every fix below is part
+of the design. A test marked planned is not written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 31 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - F1
+     - A flit lost at cycle 0 is naked, its resend arrives near cycle 263, and
+       the cumulative acknowledgement that covers it gets back near cycle 350.
+       The sender fills its 256 rows near cycle 256 and sends NOPs until then,
+       about 94 slots per bad flit, so goodput at 1E-3 is near 91% against
+       99%. The small build would need 88 rows and has 64.
+     - serious
+     - While a gap is open the receiver sends held-range acknowledgements
+       (missing number, highest held). Held flits are committed, so their rows
+       are freed. A flit read for a selective resend moves to a two-entry side
+       store and frees its row. The window counts rows in use and keeps the
+       span below 512.
+     - planned, goodput at 1E-3 uncorrectable flits on a 175-cycle round
+       trip, both builds
+   * - F2
+     - A one-bit error in the length field of a prefix is corrected and the
+       flit passes the CRC, but the prefix parse had already used the
+       uncorrected length. Every later packet is misframed and the carry stays
+       wrong.
+     - serious
+     - Correction happens in the same stage as the syndromes, and prefixes
+       are decoded only from corrected words.
+     - planned, directed errors in prefix, length and padding words, and
+       random errors, against the reference model
+   * - F3
+     - The one-flit carry loop of the prefix parse chains up to 59 adds (all
+       padding) or 29 (4-byte packets) in one cycle at x16, about 32 ns
+       against 2,286 ps.
+     - serious
+     - Two earlier stages compute the exit carry and prefix mask for all 60
+       entry offsets by pointer doubling. The loop stage only selects them by
+       the registered carry.
+     - planned, synthesis of the full large build with the carry-select path
+       reported
+   * - F4
+     - With eight starts per beat and a dedicated-then-shared choice per
+       packet, the credit test from the input pins to ``s_tx_ready`` takes
+       about eight adders in series.
+     - serious
+     - Registered per-class credit-ready flags (8 headers and 320 data words
+       available) leave a few gates before ``s_tx_ready``. The exact charge is
+       summed over two stages after acceptance.
+     - planned, synthesis with the port-to-port path reported, and credits
+       driven to exhaustion with the sender never exceeding them
+   * - F5
+     - B advertises 32 non-posted headers. A's 33rd read waits at ``s_tx``,
+       A's completions for B queue behind it, and B stops taking reads because
+       its own completions are stuck. Both ends deadlock.
+     - serious
+     - The port publishes a credit-ready flag per class, and the client
+       starts a packet only in a class whose flag is set.
+     - planned, two instances with non-posted credits exhausted while
+       completions flow
+   * - F6
+     - Counted from the first beat, receive latency is 7, 9 and 13 cycles at
+       large x8, x4 and x2, and 13 and 21 at small x2 and x1, against 6 and 9.
+       At large x2 the CRC bytes arrive 7 cycles after the first beat.
+     - serious
+     - No design change. The required figures hold exactly at each build's
+       full width, and at reduced widths latency is fixed at (beats per
+       flit - 1) + 6 from the first beat, because the CRC sits in the last
+       beat.
+       The interface specification states this reading of the requirement.
+     - latency (large build at x16), other widths planned
+   * - F7
+     - With one staging line the receive ring's write wins every bank clash.
+       A 10-line backlog after a short drop of ``m_rx_ready`` stayed above 8
+       lines for 20,000 saturated cycles, so exact latency never returned.
+     - moderate
+     - Two staging lines. A read wins a clash and the write waits a cycle.
+     - planned, a ready pulse under saturation, then exact latency again
+       within a bounded number of cycles
+   * - F8
+     - B decodes none of A's announcements of switch index X (a lane drop, or
+       A's message slot taken by naks). A switches and B does not, every flit
+       is bad, and retraining keeps the mismatch. A late repeat of an 8-bit
+       index re-arms B 256 flits later.
+     - serious
+     - The receiver echoes the armed index and the transmitter switches only
+       after the echo. The index is 10 bits with a lead longer than a round
+       trip and carries an epoch bit. Retraining restarts both ends at full
+       width and cancels a pending change.
+     - planned, announcements and echoes corrupted during a change, and a
+       change across index wrap
+   * - F9
+     - B is reset in mid-traffic while the SerDes stays up. A keeps sequence
+       100 and its credits. B naks 0 to 99 and delivers flit 0 mid-packet with
+       its carry cleared, or takes every flit as a duplicate and retrains for
+       ever.
+     - serious
+     - A block in init sends only init flits and ignores the sequence,
+       acknowledgement, nak and credit fields of non-init flits. A good init
+       flit received while active takes the link down. Counters start only
+       after both ends have heard each other's init.
+     - reset_a_mid_traffic, reset_b_mid_traffic, apb_after_reset
+   * - F10
+     - On the small build at x4, 42 beats lost in the channel leave B two
+       beats out of phase. Every flit is bad, and only one retrain in four
+       lands aligned. At x16, B's flit index ends 42 behind A's and a later
+       width switch lands late.
+     - serious
+     - Retraining restarts framing. Each transmitter starts a fresh flit on
+       the first beat after ``phy_ready`` rises, and each receiver restarts
+       beat phase and flit index on its first valid beat. Sequence, replay,
+       hold and credit state are kept.
+     - planned, retraining with beats lost in the channel at every width
+   * - F11
+     - Flit 100 and its selective resend are lost while the receiver holds
+       101 to 355. A go-back-N from 100 then delivers 100, and the held 101
+       and the resent 101 are both due. Either both are delivered, or stale
+       held copies are released later in place of 357 and on.
+     - serious
+     - One delivery point. While any slot is valid or a release is pending,
+       every good arrival goes to its slot. An arrival whose slot is valid or
+       that is older than the release pointer is a duplicate. Slots store
+       their sequence number and release on a tag match.
+     - planned, directed double loss with go-back-N, and the replay model's
+       counterexample replayed (model run planned)
+   * - F12
+     - Three words of an open packet are left at the end of a flit, short of
+       a full segment, and then the client idles. The rule that a segment without an end must be
+       full holds them back without bound, and the next flit misses its
+       latency.
+     - serious
+     - The last valid segment of a beat may stop partway through a packet
+       with an empty count, and the next beat resumes at segment 0.
+     - latency checks every flit, and the idle-client case is planned
+   * - S1
+     - Flit g is missing and the receiver holds the run behind it. Flit
+       g + 256 (one hold-buffer size later) maps to g's slot and is held
+       there. When g arrives its slot is taken, so g is dropped as a
+       duplicate and the gap never closes.
+     - serious
+     - A newer flit is held only if its distance from the release pointer is
+       less than the number of hold slots, and above the highest held number
+       only while ``HOLD_ROOM`` slots are free. Otherwise it is dropped and a
+       go-back-N nak asks for it.
+     - planned, a gap kept open by repeated loss of the missing flit with a
+       long run behind it
+   * - S2
+     - One end is reset while the SerDes stays up and the link is idle. Its
+       receiver restarts beat phase and flit index at an arbitrary beat, so
+       every flit it receives is bad. The partner has nothing unacknowledged,
+       so its replay timer never runs and nothing ever retrains.
+     - serious
+     - A block leaving reset requests retraining and enters init only after
+       ``phy_ready`` has fallen and risen, so both ends restart framing.
+     - reset_a_mid_traffic, reset_b_mid_traffic, and planned, a reset of one
+       end on an idle link
+   * - S3
+     - The client pauses inside a packet. The flit is sent with the rest of
+       its region as zero padding, but inside a packet a zero word is a body
+       word, so the receiver delivers the zeros as data.
+     - serious
+     - The link payload carries a used-word count in place of the flit type.
+       A flit closes after a short share while a packet is open, and the
+       packet continues at word 0 of the next payload flit.
+     - planned, client pauses inside packets at every width
+   * - S4
+     - A beat that starts a non-posted packet is presented with its flag set
+       and waits for another reason. Its flag falls meanwhile, the beat
+       cannot be withdrawn, and completions behind it are stuck as in F5.
+     - serious
+     - Once a beat is presented with its flags set, the flags and pool choices
+       of the classes it starts are held until it is accepted.
+     - planned, credits driven to exhaustion under ``s_tx_ready`` stalls with
+       mixed classes
+   * - S5
+     - The client can buffer a limited number of non-posted requests and
+       lowers ``m_rx_ready`` when they are full. Completions behind the
+       requests on the one receive stream are then stuck, and both ends
+       deadlock.
+     - serious
+     - Non-posted header credits return only on ``m_rx_np_done``, the
+       client's release of a request, so the client never stalls ``m_rx``
+       for lack of request buffers. Non-posted packets never use the shared
+       pools.
+     - planned, two instances with the clients holding non-posted requests
+       while completions flow
+   * - S6
+     - A becomes active while B's earlier init flits are still in the channel.
+       A reads the next good init flit as a partner reset and takes the link
+       down, and the same happens after every re-init.
+     - serious
+     - While active, good init flits are ignored until the first good
+       non-init flit, within ``INIT_TIMEOUT``. A good non-init flit received
+       after a good init flit is taken as the partner's answer.
+     - every test brings the link up, clean_traffic first, and a directed
+       bring-up with a long channel delay and lost answers is planned

@@ -1,0 +1,1267 @@
+Redgum-LL interface specification
+=================================
+
+Redgum-LL is the link layer of one chip-to-chip port. A client hands packets
+to ``s_tx``, the block packs them into 256-byte flits and sends them over the
+SerDes lanes, and the partner's block delivers them on its ``m_rx`` in order,
+each once. Every flit carries up to 59 words of packets, a 6-byte link payload,
+a CRC-64 and three interleaved Reed-Solomon codes. A flit that fails the CRC
+after correction is resent alone while later flits are held. The block runs on
+one clock of 437.5 MHz with one synchronous active-low reset, ``rst_n``.
+
+We build the same RTL in two sizes, chosen by the ``LANES`` parameter. Both
+are specified here, and every figure below holds for both unless a table
+gives one per build.
+
+===============================  ===============  ===============
+item                             large            small
+===============================  ===============  ===============
+``LANES``                        16               4
+client segments per beat         8                2
+flit cadence at full width       1 per cycle      1 per 4 cycles
+L0p widths                       x16, x8, x4, x2  x4, x2, x1
+replay rows and hold slots       256              64
+receive ring (words)             32,768           8,192
+Tx latency (cycles)              4                7
+Rx latency after the last beat   6                6
+===============================  ===============  ===============
+
+A word is 4 bytes. Byte *i* of a flit is bits [8i+7:8i] of the 2,048-bit flit
+vector, and word *w* is bytes 4w to 4w+3 in little-endian order, so byte 4w is
+word bits [7:0]. A cycle count "n cycles after X" means the event is seen in
+cycle X+n. Classes are numbered 0 posted, 1 non-posted and 2 completion.
+
+
+Ports
+-----
+
+*S* is the number of segments (``LANES``/2). A per-segment field of width *f*
+holds segment *s* in bits [fs+f-1:fs].
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 12 58
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - block clock, 437.5 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_tx_valid``
+     - in
+     - 1
+     - client transmit beat presented
+   * - ``s_tx_ready``
+     - out
+     - 1
+     - beat accepted when both are high
+   * - ``s_tx_data``
+     - in
+     - 256S
+     - segment *s* in bits [256s+255:256s], its word *i* in bits
+       [256s+32i+31:256s+32i]
+   * - ``s_tx_seg_valid``
+     - in
+     - S
+     - segment holds words
+   * - ``s_tx_start``
+     - in
+     - S
+     - a packet starts in the segment, at word ``offset``
+   * - ``s_tx_end``
+     - in
+     - S
+     - a packet ends in the segment
+   * - ``s_tx_offset``
+     - in
+     - 3S
+     - word index of the start
+   * - ``s_tx_empty``
+     - in
+     - 3S
+     - unused words at the segment's end
+   * - ``s_tx_class``
+     - in
+     - 2S
+     - class of the starting packet, valid with start
+   * - ``s_tx_length``
+     - in
+     - 8S
+     - body words minus one of the starting packet, valid with start
+   * - ``s_tx_credit_ready``
+     - out
+     - 3
+     - bit *c* set when a packet of class *c* may be started (registered)
+   * - ``m_rx_valid``
+     - out
+     - 1
+     - receive beat presented
+   * - ``m_rx_ready``
+     - in
+     - 1
+     - beat taken when both are high
+   * - ``m_rx_data``, ``m_rx_seg_valid``, ``m_rx_start``, ``m_rx_end``,
+       ``m_rx_offset``, ``m_rx_empty``, ``m_rx_class``, ``m_rx_length``
+     - out
+     - as ``s_tx``
+     - same segment format as ``s_tx``
+   * - ``m_rx_abort``
+     - out
+     - S
+     - with end, the packet was cut short by a link down and its words are
+       not valid data
+   * - ``m_rx_np_done``
+     - in
+     - 1
+     - one pulse per non-posted request that the client has released
+   * - ``phy_tx_data``
+     - out
+     - 128 LANES
+     - lane *l* in bits [128l+127:128l]
+   * - ``phy_tx_valid``
+     - out
+     - 1
+     - ``phy_tx_data`` holds a beat
+   * - ``phy_rx_data``
+     - in
+     - 128 LANES
+     - lane *l* in bits [128l+127:128l]
+   * - ``phy_rx_valid``
+     - in
+     - 1
+     - ``phy_rx_data`` holds a beat
+   * - ``phy_link_up``
+     - in
+     - 1
+     - the PHY has a link
+   * - ``phy_ready``
+     - in
+     - 1
+     - the PHY is trained and carries beats
+   * - ``phy_retrain``
+     - out
+     - 1
+     - one-cycle request to retrain
+   * - ``phy_lane_idle``
+     - out
+     - LANES
+     - lane not in use, may be put to sleep
+   * - ``phy_lane_ready``
+     - in
+     - LANES
+     - lane awake and trained
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - byte address
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - high whenever ``rst_n`` is high (no wait states), low in reset
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - unmapped address
+   * - ``irq``
+     - out
+     - 1
+     - OR of ``INT_STATUS & INT_ENABLE``
+
+No port accepts a transfer while the block is in reset. From the first clock
+edge that samples ``rst_n`` low, and in every cycle in which ``rst_n`` is low,
+``s_tx_ready``, ``m_rx_valid``, ``s_apb_pready``, ``phy_tx_valid``,
+``phy_retrain`` and ``irq`` are low and ``phy_lane_idle`` is all zero. The
+first cycle after reset is the first cycle in which ``rst_n`` is high, and an
+APB transfer whose setup phase is in that cycle completes normally.
+
+
+Client stream
+-------------
+
+Both client streams carry packets as a packed run of words in *S* segments of
+8 words per beat, under valid and ready. A packet is a body of 1 to 256 words
+with a class. The block adds and removes the 4-byte link prefix, so the client
+never sees it.
+
+Segment fields
+~~~~~~~~~~~~~~
+
+===========  =====  ==========================================================
+field        bits   meaning
+===========  =====  ==========================================================
+seg_valid    1      the segment holds words
+start        1      a packet starts at word ``offset``
+end          1      a packet ends in the segment
+offset       3      word index of the start
+empty        3      unused words at the segment's end
+class        2      class of the starting packet, valid with start
+length       8      body words minus one of the starting packet, valid with
+                    start
+abort        1      ``m_rx`` only, valid with end, the packet was cut short
+===========  =====  ==========================================================
+
+The packet words of a valid segment are words 0 to 7 - empty, in order. With
+only start set, offset is 0 and the packet starts at word 0. With start and
+end set and offset 0, a packet starts at word 0 and ends at word 7 - empty.
+With start and end set and offset non-zero, words 0 to offset - 1 end the
+packet that was open and a new packet starts at word offset. With only end
+set, the open packet ends at word 7 - empty. A segment with neither carries
+words of the open packet.
+
+Every beat obeys these rules, on ``s_tx`` (the client's duty) and on ``m_rx``
+(the block's):
+
+* Valid segments run from segment 0 upward without a gap. A beat with
+  ``*_valid`` high has segment 0 valid.
+* A segment holds at most one start and at most one end. Its words begin at
+  word 0 with either the continuation of the open packet or a start.
+* Offset is non-zero only when the segment first ends the open packet (its
+  last word at offset - 1) and then starts a new one. A packet that starts
+  after an end in the same segment does not end in that segment.
+* Empty counts the unused words after an end that is not followed by a start,
+  or after the last word of the beat's last valid segment. A segment that is
+  not the beat's last valid segment and has no end after its last start has
+  empty 0.
+* The last valid segment of a beat may stop partway through a packet (no end,
+  empty above 0 allowed). The next beat carries the rest of that packet from
+  segment 0.
+* The words from a start to its end number exactly length + 1, except for a
+  packet ended by abort.
+* Class 3 is never used.
+
+Example beat
+~~~~~~~~~~~~
+
+The beat below, on the large build, begins with no packet open and carries
+packets A (posted, 10 words), B (completion, 20 words) and C (non-posted, 3
+words) and the first 24 words of D (posted, 100 words). The next beat continues D with
+D24 in segment 0, word 0.
+
+=======  =====  =====  ======  =====  =====  ======  ===========================
+segment  start  end    offset  empty  class  length  words 0 to 7
+=======  =====  =====  ======  =====  =====  ======  ===========================
+0        1      0      0       0      0      9       A0 to A7
+1        1      1      2       0      2      19      A8, A9, B0 to B5
+2        0      0      0       0                     B6 to B13
+3        0      1      0       2                     B14 to B19, 2 unused
+4        1      1      0       5      1      2       C0 to C2, 5 unused
+5        1      0      0       0      0      99      D0 to D7
+6        0      0      0       0                     D8 to D15
+7        0      0      0       0                     D16 to D23
+=======  =====  =====  ======  =====  =====  ======  ===========================
+
+Transmit handshake
+~~~~~~~~~~~~~~~~~~
+
+A beat is accepted in a cycle in which ``s_tx_valid`` and ``s_tx_ready`` are
+both high. Once presented, a beat and ``s_tx_valid`` stay unchanged until it
+is accepted. The client must not make ``s_tx_valid`` depend on ``s_tx_ready``.
+``s_tx_ready`` can depend, through a few gates, on the start, class and
+segment valid bits of the presented beat. The client may pause between beats
+at any point, including inside a packet.
+
+``s_tx_credit_ready[c]`` is a registered flag. The client presents a beat that
+starts a packet of class *c* only while the flag of class *c* is set. While
+the link is active, ``s_tx_ready`` is high only if, for every class that
+starts a packet in the presented beat, that class's flag is set. It can also
+be low while the block's own queue or replay rows are full. Once a beat is
+presented with its flags set, the flags of the classes it starts stay set
+until it is accepted, so a waiting beat never loses its credits. The only
+exception is the link leaving the active state, which clears every flag.
+Because each class has its own flag, posted and completion packets can always
+pass a non-posted packet that waits for credits.
+
+Receive handshake
+~~~~~~~~~~~~~~~~~
+
+A beat is taken in a cycle in which ``m_rx_valid`` and ``m_rx_ready`` are
+both high, and the block holds it unchanged until then. ``m_rx_ready`` may
+be low for any time. The block stores what arrives meanwhile in its receive
+ring, within the credits it has advertised, so nothing is dropped. How the
+words of a backlog are divided into beats is the block's choice within the
+segment rules.
+
+The client releases each non-posted request by one pulse of
+``m_rx_np_done``, at or after the cycle in which the request's last word is
+taken. The block returns the non-posted header credit on that pulse, so the
+client never has to hold ``m_rx_ready`` low for lack of request buffers.
+The client must not pulse ``m_rx_np_done`` more often than it has taken
+non-posted packets.
+
+
+Flit format
+-----------
+
+===========  ==============================================================
+bytes        content
+===========  ==============================================================
+0 to 235     payload region, words 0 to 58
+236 to 241   link payload, 48 bits
+242 to 249   CRC-64 over bytes 0 to 241
+250 to 255   Reed-Solomon parity, two bytes for each of three interleaves
+===========  ==============================================================
+
+Packets in the payload region
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each packet is sent as a 4-byte prefix word followed by its body words.
+
+=======  =================================================================
+bits     prefix field
+=======  =================================================================
+31       marker, 1
+30:29    class (0 posted, 1 non-posted, 2 completion)
+28       credit pool used (0 dedicated, 1 shared)
+27:8     zero
+7:0      body words minus one (1 to 256 words)
+=======  =================================================================
+
+Packets are packed word after word, may span any number of flits, and run on
+from one payload flit to the next in sequence-number order. The link payload's
+used-word count (below) says how many words of the region belong to the
+stream. Words at and after the count are not part of the stream and are sent
+as zero. A packet that is open at the end of a flit's used words continues at
+word 0 of the next payload flit.
+
+A zero word where a prefix is expected is one word of padding and is skipped.
+Padding appears only at reduced widths, where a share of the region ends at a
+packet boundary with nothing more to place (see Transmit timing and
+placement). A body word may be zero. A word where a prefix is expected that is
+neither zero nor a prefix with marker 1 and class 0 to 2 is a protocol error.
+The receiver counts it, and the packets of that flit and later flits are not
+defined until the link is reset. Bits 27:8 of a prefix are sent as zero and
+ignored on receive.
+
+For the example beat above, with an empty queue and a new-data slot at x16,
+the flit holds A's prefix (0x8000_0009) in word 0, A0 to A9 in words 1 to 10,
+B's prefix in word 11, B0 to B19 in words 12 to 31, C's prefix (0xA000_0002)
+in word 32, C0 to C2 in words 33 to 35, D's prefix (0x8000_0063) in word 36
+and D0 to D21 in words 37 to 58. The used-word count is 59. D22 and D23 wait
+in the queue for the next flit. If the completion flag came from the shared
+pools, B's prefix is 0xD000_0013, and otherwise 0xC000_0013.
+
+
+Link payload
+------------
+
+The link payload is bytes 236 to 241 read as a 48-bit little-endian value, so
+its bit 0 is bit 0 of byte 236.
+
+========  ====================================================================
+lp bits   field
+========  ====================================================================
+5:0       used-word count. 0 is a NOP flit, 1 to 59 a payload flit whose words
+          0 to count - 1 are used, 63 an init flit. 60 to 62 are reserved.
+15:6      sequence number of a payload flit, zero otherwise
+25:16     acknowledgement, the next sequence number the sender's receiver
+          expects. Every number before it has been delivered.
+47:26     message, 22 bits (message bit *m* is lp bit 26 + *m*)
+========  ====================================================================
+
+A NOP flit is not sequenced and not stored for replay, but carries the
+acknowledgement and a message like any flit. An init flit carries only an
+init message, its payload region is zero, and its sequence and
+acknowledgement fields are zero and ignored. A good flit with a reserved count is a protocol error and is dropped
+whole, link payload included. Unused message bits are sent as zero and
+ignored on receive.
+
+Messages
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 15 15 20
+
+   * - message
+     - field
+     - msg bits
+     - lp bits
+     - value
+   * - every message
+     - kind
+     - 21:20
+     - 47:46
+     - 0 control, 1 credit update, 2 held range, 3 reserved
+   * - control
+     - sub
+     - 19:18
+     - 45:44
+     - 0 none, 1 nak, 2 L0p, 3 init
+   * - nak
+     - go-back-N
+     - 10
+     - 36
+     - 0 selective, 1 go-back-N
+   * - nak
+     - sequence number
+     - 9:0
+     - 35:26
+     -
+   * - L0p
+     - op
+     - 17:15
+     - 43:41
+     - table under L0p
+   * - L0p
+     - width code
+     - 14:13
+     - 40:39
+     - lanes = LANES >> code
+   * - L0p
+     - priority
+     - 12
+     - 38
+     -
+   * - L0p
+     - epoch
+     - 11
+     - 37
+     -
+   * - L0p
+     - flit index
+     - 9:0
+     - 35:26
+     -
+   * - init
+     - heard
+     - 0
+     - 26
+     -
+   * - credit update
+     - select
+     - 18:16
+     - 44:42
+     - {pool[1:0], data}
+   * - credit update
+     - limit
+     - 15:0
+     - 41:26
+     - absolute, modulo 2^16
+   * - held range
+     - missing
+     - 19:10
+     - 45:36
+     -
+   * - held range
+     - highest
+     - 9:0
+     - 35:26
+     -
+
+* Nak. Bit 10 is 0 for a selective nak, which asks for the one flit named, and
+  1 for a go-back-N nak, which asks for every unacknowledged flit from the one
+  named.
+* L0p. The op is 1 request, 2 ack, 3 reject, 4 announce, 5 echo and 6
+  wake-ready (0 and 7 are not used). Each op's use of the fields is given
+  under L0p.
+* Init. Heard is 1 when the sender has received a good init flit since it
+  entered init.
+* Credit update. Select is {pool[1:0], data}, with pool 0 posted, 1
+  non-posted, 2 completion and 3 shared, and data 0 for header and 1 for data
+  credits. The limit is absolute, modulo 2^16.
+* Held range. It acknowledges every sequence number after missing up to and
+  including highest.
+* A reserved message (kind 3) in a good flit is a protocol error and is
+  ignored.
+
+Example. A payload flit with count 59, sequence number 5 and acknowledgement
+17 that carries a credit update of the non-posted data limit to 1,024 has the
+message 0x13_0400 and the link payload 0x4C10_0011_017B, which is bytes 236 to
+241 = 7B 01 11 00 10 4C.
+
+
+CRC-64
+------
+
+============================  ==================================================
+parameter                     value
+============================  ==================================================
+polynomial                    0x42F0_E1EB_A9EA_3693 (x^64 term implied)
+initial register              all ones
+message                       flit bytes 0 to 241 in increasing order, each byte
+                              bit 7 first
+reflection                    none, in or out
+final XOR                     none
+result placement              bytes 242 to 249, most significant byte first
+                              (byte 242 = crc[63:56])
+============================  ==================================================
+
+The register shifts left. For each message bit *b*, the feedback is
+crc[63] XOR *b*, the register shifts one place, and the polynomial is XORed in
+when the feedback is 1. The initial value is not zero because an all-zero flit
+is a valid Reed-Solomon codeword, and a dead link must not yield flits that
+pass. The receiver checks the CRC on the corrected flit.
+
+Check values. Over the nine ASCII bytes "123456789" these parameters give
+0x9D13_A61C_0E5B_0FF5. A flit whose bytes 0 to 241 are all zero (a NOP with
+acknowledgement 0 and no message) has CRC 0x2317_AC72_0D4A_7B4F, so bytes 242
+to 249 are 23 17 AC 72 0D 4A 7B 4F.
+
+
+Reed-Solomon FEC
+----------------
+
+Each interleave is a Reed-Solomon code over GF(2^8) shortened from
+RS(255,253), and corrects one byte.
+
+==========================  ====================================================
+parameter                   value
+==========================  ====================================================
+field                       GF(2^8), primitive polynomial x^8+x^4+x^3+x^2+1
+                            (0x11D), alpha = 0x02
+interleave *j* (0, 1, 2)    flit bytes j, j + 3, j + 6 and so on up to 255,
+                            in increasing byte order
+lengths *n*                 interleave 0 has 86 bytes (84 data), interleaves 1
+                            and 2 have 85 (83 data)
+parity bytes                interleave 0 in 252 and 255, interleave 1 in 250
+                            and 253, interleave 2 in 251 and 254
+symbol order                the interleave's first (lowest-index) byte is the
+                            highest-degree coefficient, its last byte the
+                            coefficient of x^0
+generator                   g(x) = (x - alpha^0)(x - alpha^1) = x^2 + 0x03 x +
+                            0x02
+parity                      remainder of m(x) x^2 mod g(x), systematic. The
+                            earlier parity byte holds the coefficient of x^1,
+                            the later one the coefficient of x^0.
+==========================  ====================================================
+
+The parity covers the whole flit up to byte 249, so it protects the link
+payload and the CRC as well. For the all-zero NOP flit above, bytes 250 to 255
+are BD 22 2F 5B 08 7A.
+
+The receiver computes, for each interleave, S0 = c(1) (the XOR of its bytes)
+and S1 = c(alpha), where c is the received interleave polynomial.
+
+* If S0 and S1 are both zero, the interleave has no error.
+* If both are non-zero and S1/S0 = alpha^k with k < n, the byte of degree *k*
+  is corrected by XORing S0 into it. That byte is flit byte j + 3(n - 1 - k).
+* Otherwise (exactly one of them zero, or k >= n) the interleave is
+  uncorrectable and the flit is bad.
+
+So any error of at most one byte per interleave, and any burst within three
+consecutive flit bytes, is corrected. After correction the CRC is checked, and
+a mismatch makes the flit bad. A flit is good when every interleave is
+correctable and the CRC matches. Correction takes the same cycles whether it
+changes no byte or three. A bad flit is acted on only by the nak rule of the
+sequencer (see Replay and sequencing). Nothing in its link payload is used.
+
+
+PHY lanes
+---------
+
+At *W* active lanes a flit is sent as 16/*W* beats in consecutive cycles.
+Beat *b* carries flit bytes 16Wb to 16W(b+1) - 1. Within the beat, beat byte
+*j* goes to lane (j mod W) at byte position floor(j/W) of that lane's 128-bit
+word, which is lane bits [8p+7:8p] for position *p*. Lane *l* is
+``phy_*_data[128l+127:128l]``, and the active lanes are lanes 0 to W - 1.
+Inactive lanes are driven with zero and ignored on receive. At x16 on the
+large build one beat is one flit, and flit byte *i* is ``phy_tx_data`` bits
+[128(i mod 16) + 8 floor(i/16) + 7 : 128(i mod 16) + 8 floor(i/16)] (byte 17
+is bits 143:136).
+
+=================  =============  =============  ==============
+width              beats (large)  beats (small)  bytes per beat
+=================  =============  =============  ==============
+x16                1                             256
+x8                 2                             128
+x4                 4              4              64
+x2                 8              8              32
+x1                                16             16
+=================  =============  =============  ==============
+
+``phy_tx_valid`` is high in exactly the cycles that carry a beat. While
+``phy_ready`` is high, flits are sent back to back, each a NOP, payload or
+init flit. The first beat sent after ``phy_ready`` rises is beat 0 of a fresh
+flit. A flit that has started is sent whole even if ``phy_ready`` falls. The
+PHY drops beats that it cannot carry, and replay recovers them.
+
+On receive, only beats with ``phy_rx_valid`` high count, and they may come
+with gaps between them. The receiver restarts its beat phase and flit index on
+the first valid beat after ``phy_ready`` rises, and that beat is beat 0 of a
+flit. The PHY model must therefore deliver, after each training, only beats
+that the partner sent after its own ``phy_ready`` rose, starting with its
+first.
+
+
+Transmit timing and placement
+-----------------------------
+
+Each flit slot is given to one use, in this order of priority: a selective
+resend, a go-back-N resend, new data, a NOP. A slot is given to new data
+unless a resend is pending, the window is full (no free replay row, see
+Replay and sequencing) or the link is not active, in which case every slot is
+an init flit. A new-data slot that places no word goes out as a NOP.
+
+A slot at *W* lanes has 16/*W* share cycles, one per beat, in consecutive
+cycles. Share *k* holds payload words 4Wk to min(4W(k+1), 59) - 1.
+
+=======  ======  ====================================================
+width    shares  share sizes in words
+=======  ======  ====================================================
+x16      1       59
+x8       2       32, 27
+x4       4       16, 16, 16, 11
+x2       8       8 in shares 0 to 6, 3 in share 7
+x1       16      4 in shares 0 to 13, 3 in share 14, none in share 15
+=======  ======  ====================================================
+
+Beat *k* of a slot leaves on ``phy_tx_data`` exactly 3 cycles after share
+cycle *k* on the large build and exactly 6 cycles after it on the small
+build.
+
+Placement rule. In share cycle *k* of a new-data slot, the packer places
+min(size of share *k*, A) words, where A counts the words queued from earlier
+beats plus the words of the beat accepted in the cycle before, in stream
+order, each packet counting one prefix word plus its body words. Words of a
+beat accepted in the share cycle itself wait for the next share cycle.
+
+* If share *k* is not filled and a packet is open after the last word placed,
+  the flit closes. Later shares of the slot place nothing, and the count is
+  4Wk plus the words placed in share *k*.
+* If share *k* is not filled at a packet boundary, the rest of the share is
+  padding and later shares go on placing words.
+* The used-word count is the index after the last word placed that is not
+  padding. A slot whose count is 0 is a NOP and takes no sequence number.
+
+At x16 this reduces to a count of min(59, A). A flit is never held back to
+fill it.
+
+Tx latency is measured from the cycle T0 in which a packet's first word is
+accepted on ``s_tx`` to the cycle in which the beat carrying its prefix is on
+``phy_tx_data``. A packet whose prefix is placed in T1 = T0 + 1 leaves in
+T0 + 4 on the large build and T0 + 7 on the small build, at every width. A
+packet that queues behind earlier words, a resend, a NOP decision, a closed
+flit or a full window leaves at the later share that the placement rule
+gives. The reference model computes every departure from port activity alone,
+taking the use of each slot from what the block sends.
+
+
+Receive timing
+--------------
+
+R0 is the cycle in which a flit's last beat is on ``phy_rx_data`` with
+``phy_rx_valid`` high. A flit that is delivered on arrival has its first body
+word on ``m_rx`` (``m_rx_valid`` high, segment 0, word 0) in R6 = R0 + 6,
+whether it was corrected or not. A flit is delivered on arrival when it is
+good, its sequence number is the next expected one, no flit is held and no
+release is pending, and every body word of earlier flits has been taken from
+``m_rx`` before R6. Its first body word is either the continuation of the open
+packet or the first body word after its first prefix. A flit with no body word
+(a NOP or one that holds only padding) puts nothing on ``m_rx``.
+
+With beats in consecutive cycles the first beat is (beats per flit - 1)
+cycles before R0, which gives these figures. The required 6 cycles large and
+9 cycles small from the first beat hold exactly at each build's full width.
+At reduced widths the CRC sits in the flit's last beat, and no design that
+checks it before releasing packets can deliver earlier, so the figure from
+the first beat grows with the beat count.
+
+=======  =====  ===============  ===============  ===============
+build    width  beats per flit   from last beat   from first beat
+=======  =====  ===============  ===============  ===============
+large    x16    1                6                6
+large    x8     2                6                7
+large    x4     4                6                9
+large    x2     8                6                13
+small    x4     4                6                9
+small    x2     8                6                13
+small    x1     16               6                21
+=======  =====  ===============  ===============  ===============
+
+Flits released from the hold buffer, and flits whose words queue behind
+earlier words in the receive ring, have no fixed latency. They leave in
+order, and held flits are released at up to one flit per cycle.
+
+Rx rate. With ``m_rx_ready`` high and every packet body 8 words (32 bytes) or
+longer, the block delivers one flit per cycle on the large build at x16, and
+one flit per 4 cycles on the small build at x4, without limit of time. Every
+such flit then meets the latency above. Shorter packets can need more than
+*S* segments for one flit's words, and the ring then absorbs the difference
+within the credits.
+
+
+Credits
+-------
+
+Each class has a dedicated header pool and a dedicated data pool, and one
+shared header and data pair serves the posted and completion classes. A
+header credit is one prefix word and a data credit is one body word, so a
+packet of *n* body words uses exactly 1 + *n* words of the receive ring, and
+the ring holds the sum of the pools.
+
+=============  ==========  ==========  ==========  ==========
+pool           large hdr   large data  small hdr   small data
+=============  ==========  ==========  ==========  ==========
+posted         512         2,048       128         512
+non-posted     256         1,024       64          256
+completion     512         2,048       128         512
+shared         2,560       23,808      640         5,952
+total          3,840       28,928      960         7,232
+=============  ==========  ==========  ==========  ==========
+
+The totals give a ring of 32,768 words on the large build and 8,192 words on
+the small build. The pools cover the credit round trip plus the hold backlog
+that a selective replay leaves on a saturated link.
+
+Sender. For each of the eight pools the sender keeps a 16-bit consumed count
+C and a 16-bit limit L, both zero when the link becomes active. A credit
+update sets L to its limit. The available credit is L - C modulo 2^16.
+
+* ``s_tx_credit_ready[c]`` is set when the dedicated pools of class *c* hold
+  at least 8 header and 320 data credits after every charge already taken,
+  or else, for the posted and completion classes only, when the shared pools
+  do. The flag records which pools it came from. Non-posted packets never use
+  the shared pools.
+* An accepted beat is charged exactly, one header and length + 1 data credits
+  for each packet it starts, to the pools that the class's flag chose. The
+  whole packet is charged at its start, so it never waits for credits later.
+  The prefix's pool bit records the pool.
+* A charge and a credit update in the same cycle are both applied.
+* The sender never lets C pass L in any pool.
+
+Receiver. The receiver's limit for a pool is its size plus the credits
+returned since the link became active, modulo 2^16. Credits for a packet are
+returned to the pool named by its class and prefix pool bit when its last
+word is taken from ``m_rx``. The exception is the non-posted header credit,
+which is returned on each pulse of ``m_rx_np_done``. Credit updates go out as
+the lowest-priority message, one per flit whose message is free, in rotation
+over the eight limits (select 0 to 7). A lost update is repaired by the next
+one for the same pool, because the limits are absolute. A return made in the
+cycle in which an update of the same pool is formed appears in that update or
+in the next one, and the order is free.
+
+The receiver never drops a packet for lack of space.
+
+
+Link state
+----------
+
+The block is in one of three link states, down, init and active, shown in
+``STATUS``.
+
+Bring-up. After reset the block is down. It pulses ``phy_retrain`` in the
+second cycle after reset ends (the first cycle in which a register can have
+left its reset value), waits until ``phy_ready`` has been low and is
+high again, and then enters init. The retrain makes the partner restart its
+framing too, so a reset of one end alone never leaves the link out of step.
+In down and init every flit sent is an init flit, whose heard bit is set once
+a good init flit has been received since entering init. The block enters active on
+a good init flit with heard = 1, or on a good non-init flit received after a
+good init flit (the partner's answers were lost but it is already active).
+In init the sequence, acknowledgement, nak and credit fields of non-init
+flits are ignored.
+
+On entering active, sequence numbers, acknowledgements, credit counts and
+limits start from zero and ``INT_STATUS`` bit 0 is set. The first credit
+updates then follow, and ``s_tx_credit_ready`` and ``s_tx_ready`` can rise
+once they have arrived.
+
+Init flits in flight. A block that has just become active can still receive
+init flits that the partner sent before it became active. While active, good
+init flits are ignored until the first good non-init flit has arrived. If
+none arrives within ``INIT_TIMEOUT`` cycles of entering active, the link goes
+down and returns to init. After that first non-init flit, a good init flit
+means that the partner was reset, and the link goes down and re-inits.
+
+Leaving active. Whatever the cause, the block discards every flit, its
+sequence state, its credits and every queued word, and sets ``INT_STATUS``
+bit 1 and counts ``LINK_DOWNS``. A packet that is open on ``m_rx`` ends with a
+segment that has end and abort set (its data and empty are not defined). The
+rest of a packet that is open on ``s_tx`` is accepted and dropped, so
+``s_tx_ready`` is high for the beats of that packet up to its end and low
+otherwise. A packet started in the beat that ends the open one is dropped as
+well, and beats go on being accepted and dropped until no packet is open. If
+the cause is a good init flit or the init time-out, the block enters init at
+once. A fall of ``phy_link_up`` in any state takes the link
+down, and it enters init when ``phy_ready`` is high again, without a retrain
+request.
+
+Reset of one end. The block has one clock domain, and a reset of one
+instance alone goes as follows. The reset end pulses ``phy_retrain``, both
+ends see the PHY retrain and restart their framing, and the reset end sends
+init flits. The partner, still active, receives a good init flit after
+non-init flits and goes down. Both ends then init and become active again.
+
+Packets across a link down. A link down loses packets but never reorders or
+duplicates them. For each direction, the packets delivered before the
+sender's link down are a leading run of those it accepted before it, no
+packet accepted before it is delivered after it, and every packet accepted
+after both ends are active again is delivered.
+
+Retraining. The block asks for retraining when the replay limit is reached,
+when software writes ``CONTROL`` bit 0, and after reset. Retraining (a fall of
+``phy_ready`` while active, for any cause, including a lane drop) loses
+whatever is in the channel. Framing restarts on both paths as described under
+PHY lanes, the width returns to full, and a pending L0p change is cancelled.
+Sequence, replay, hold and credit state are kept, and the transmitter resumes
+with a go-back-N from the oldest unacknowledged flit.
+
+
+Replay and sequencing
+---------------------
+
+Sequence numbers are 10 bits and wrap. Replay rows number 256 on the large
+build and 64 on the small build, and a flit uses row (sequence number mod
+rows). Hold slots are numbered the same way.
+
+Transmitter
+~~~~~~~~~~~
+
+* Each new payload flit takes the next sequence number. A NOP takes none.
+* Window. A slot may take new data only if the row for the next number is
+  free and the span from the oldest unacknowledged number to the next number
+  is below 512.
+* A flit is kept until a cumulative acknowledgement or a held range covers
+  it. A flit read for a selective resend is copied to a two-entry side store,
+  which frees its row for the flit one row count later while the flit itself
+  stays unacknowledged.
+* Acknowledgement. Every good flit's acknowledgement frees every
+  unacknowledged flit before the number it names. A value outside the span
+  from the oldest unacknowledged number to the next number is stale and
+  ignored.
+* Held range. A good flit's held range frees every unacknowledged flit after
+  missing up to and including highest. Numbers outside the unacknowledged span
+  are ignored.
+* Selective nak. It queues a resend of the flit named. A nak that names a
+  number that is not unacknowledged is counted (``NAK_IGNORED``) and ignored.
+  A queued resend whose flit is acknowledged before its slot is skipped.
+* Go-back-N nak. It resends, in order, every flit from the one named that is
+  still unacknowledged, in a row or the side store, skipping acknowledged
+  ones.
+* A resent flit carries the same payload region, count and sequence number,
+  with a fresh acknowledgement and message, so its CRC and parity are
+  recomputed.
+* Replay timer. It runs while any flit is unacknowledged and restarts on every
+  cumulative acknowledgement that makes progress. A held range does not
+  restart it. On expiry it starts a go-back-N from the oldest unacknowledged
+  flit, counts ``TIMER_EXPIRIES``, sets ``INT_STATUS`` bit 3 and restarts. When
+  ``REPLAY_LIMIT`` expiries in a row pass without progress, the block pulses
+  ``phy_retrain`` and the expiry count clears. The exact cycles are given
+  under Timers.
+
+Receiver
+~~~~~~~~
+
+The receiver compares each good payload flit's sequence number *s* with its
+release pointer *r*, the next number to deliver, which is also the
+acknowledgement it sends. Let d = (s - r) mod 1024. The link payload of every
+good flit is used at once, whatever happens to its payload.
+
+* A flit with d = 0 is delivered on arrival when nothing is held and no
+  release is pending. Otherwise it is written to its slot and released in
+  turn.
+* A flit with d from 512 to 1023 (older, within half the sequence space), or
+  one that its slot already holds, is a duplicate. It is dropped and counted.
+* A flit with d from 1 to 511 is newer, so a gap is open. It is dropped if d
+  is not less than the number of hold slots. Otherwise it is held if it fills
+  a hole below the highest number already held, or if the free-slot count is
+  at least ``HOLD_ROOM``, and it is dropped if neither holds. When a flit is
+  held, a selective nak goes out for each missing number between r and s that
+  has not been naked.
+* When a flit is dropped and no go-back-N nak is outstanding, a go-back-N nak
+  names the number after the highest number held, or r when nothing is held.
+  This is the first flit dropped unless flits between were lost as well. The
+  nak is no longer outstanding once its number has been held or delivered.
+* A bad flit raises a nak for r, since its own sequence number cannot be
+  trusted.
+
+The distance rule keeps the flit one hold-buffer size after a still-missing
+one out of the missing flit's slot. While any slot is valid or a release is pending,
+every good arrival goes to its slot, and flits are released from the slots in
+sequence order, matching the stored number, at up to one per cycle. There is
+one delivery point, so a flit is never delivered twice.
+
+A nak for a number is sent once and is sent again only after ``NAK_RETRY``
+cycles without that number arriving, so a nak for a flit whose resend is
+already in flight does not cause a second resend. While a gap is open and
+r + 1 is held, a held-range message (missing r, highest the last of the run of
+held numbers after r) goes out with nak priority every ``HELD_REPEAT`` flits.
+Its missing number therefore always equals the acknowledgement in the same
+flit.
+It is absolute, so a lost one is repaired by the next. A held flit is never
+dropped after a held range has acknowledged it.
+
+
+L0p
+---
+
+L0p changes the number of active lanes while traffic flows. The large build
+runs at x16, x8, x4 or x2 and the small build at x4, x2 or x1. The width code
+gives LANES >> code lanes, so code 3 is not used on the small build.
+
+=========  ============  ===========================================  =========
+op         name          meaning                                      fields
+=========  ============  ===========================================  =========
+1          request       asks for the target width                    width,
+                                                                      priority
+2          ack           accepts the partner's request                width
+3          reject        refuses the partner's request                width
+4          announce      the sender switches at this flit index       width,
+                                                                      epoch,
+                                                                      index
+5          echo          the receiver has armed for that index        width,
+                                                                      epoch,
+                                                                      index
+6          wake-ready    the sender's woken lanes are ready           width
+=========  ============  ===========================================  =========
+
+* Software requests a change by writing ``L0P_REQUEST`` with go set. The
+  partner answers with an ack or a reject within ``L0P_ACK_LIMIT`` cycles of
+  receiving the request. The requester abandons the change if no answer has
+  arrived ``L0P_ABANDON_LIMIT`` cycles after it sent the request, and counts
+  ``L0P_ABANDONED``.
+* Crossing requests (each end receives the other's request while its own is
+  waiting for an answer) resolve to the higher width, unless only the lower
+  request carries the priority flag. With both flags set the higher width
+  wins. Both ends reach the same result from the two requests alone. The link
+  changes to the winning width, the end whose request won counts it done, and
+  the other end counts its own request rejected.
+* After the ack, each transmitter announces the flit index at which it
+  switches, with a lead longer than a round trip and the change's epoch bit.
+  The flit index is the count of flits sent since framing last restarted,
+  modulo 1,024, and the flit with that index is the first at the new width.
+  The partner's receiver arms for the index and echoes it. The transmitter
+  switches only if the echo has arrived before the index, and otherwise
+  announces a new index. Announcements and echoes of an epoch already carried
+  out are ignored.
+* To grow, the block first wakes the lanes (clears their ``phy_lane_idle``),
+  waits for their ``phy_lane_ready``, sends wake-ready, and announces only
+  after wake-ready has been both sent and received. After a shrink the unused
+  lanes are reported on ``phy_lane_idle``.
+* Traffic flows at the old width until the switch. Each change from x16 to x8
+  and back under saturating traffic costs at most two idle flit slots.
+* If every echo is lost the ends disagree, the resulting bad flits end in
+  retraining, and retraining restarts both ends at full width.
+
+
+Timers
+------
+
+Every timer counts cycles exactly. The table gives each one's start and the
+cycle in which it acts, from these reference points. A received message
+takes effect in R4, 4 cycles after the last beat of the good flit that
+carries it is on ``phy_rx_data``. A message is sent in the cycle in which the
+last beat of its flit is on ``phy_tx_data``. A slot's first share cycle is 3
+cycles (large) or 6 cycles (small) before its first beat leaves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - timer
+     - starts or restarts in
+     - acts
+   * - replay timer
+     - the first share cycle of a slot that sends a new flit while none is
+       unacknowledged, R4 of an acknowledgement that makes progress while
+       flits stay unacknowledged, and the cycle of its own expiry
+     - expires in start + ``REPLAY_TIMER``, and the first slot whose first
+       share cycle is after the expiry starts the go-back-N
+   * - nak retry
+     - the cycle a nak for a number is sent
+     - a nak for the same number is not sent again before start +
+       ``NAK_RETRY``
+   * - held-range repeat
+     - the flit that carries a held range
+     - the next held range is sent, with nak priority, once ``HELD_REPEAT``
+       more flits have been sent
+   * - init time-out
+     - R4 of the flit with which the link enters active
+     - the link goes down in start + ``INIT_TIMEOUT`` if no good non-init
+       flit has taken effect by then
+   * - L0p answer
+     - R4 of a partner's request
+     - the ack or reject is sent no later than start + ``L0P_ACK_LIMIT``
+   * - L0p abandon
+     - the cycle the block's own request is sent
+     - the request is abandoned in start + ``L0P_ABANDON_LIMIT`` if no answer
+       has taken effect by then
+
+
+Registers
+---------
+
+The registers sit on an APB4 slave with a 12-bit byte address, 32-bit data
+and no wait states. A transfer completes in its access phase. A write takes
+effect at the end of that cycle, and a read returns the value held in that
+cycle. Address bits 1:0 are ignored. Byte lanes whose ``PSTRB`` bit is 0 keep
+their value. ``PPROT`` is ignored. An unmapped address gives ``PSLVERR`` with
+``PREADY``, a write to it is ignored, and a read returns 0. Writes to
+read-only registers and to unused bits are ignored without error, and unused
+bits read 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 8 12 52
+
+   * - offset
+     - register
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5247_4C01
+     - block identifier
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - 0x0100_0810 large, 0x0040_0204 small
+     - [7:0] lanes, [15:8] segments, [27:16] replay rows
+   * - 0x008
+     - ``CONTROL``
+     - RW
+     - 0
+     - [0] retrain request, write 1 to pulse ``phy_retrain``, reads 0
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0, with [2] following ``phy_ready``
+     - [1:0] link state (0 down, 1 init, 2 active), [2] ``phy_ready``,
+       [4:3] width code in force, [7:5] L0p state
+   * - 0x010
+     - ``INT_STATUS``
+     - RW1C
+     - 0
+     - [7:0] interrupt bits, table below
+   * - 0x014
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - [7:0] enable per interrupt bit
+   * - 0x020
+     - ``REPLAY_TIMER``
+     - RW
+     - 512
+     - [15:0] replay timer in cycles
+   * - 0x024
+     - ``REPLAY_LIMIT``
+     - RW
+     - 4
+     - [7:0] expiries in a row before retraining
+   * - 0x028
+     - ``NAK_RETRY``
+     - RW
+     - 400
+     - [15:0] cycles before a nak is repeated
+   * - 0x02C
+     - ``HOLD_ROOM``
+     - RW
+     - 8
+     - [8:0] a newer flit above the highest held number is held only while at
+       least this many slots are free
+   * - 0x030
+     - ``L0P_ACK_LIMIT``
+     - RW
+     - 438
+     - [15:0] cycles within which the block answers a request
+   * - 0x034
+     - ``L0P_ABANDON_LIMIT``
+     - RW
+     - 875
+     - [15:0] cycles after which a request is abandoned
+   * - 0x038
+     - ``INIT_TIMEOUT``
+     - RW
+     - 2,048
+     - [15:0] cycles to wait for the first non-init flit after active
+   * - 0x03C
+     - ``HELD_REPEAT``
+     - RW
+     - 16
+     - [7:0] flits between held-range messages
+   * - 0x040
+     - ``L0P_REQUEST``
+     - RW
+     - 0
+     - [1:0] target width code, [2] priority, [31] go, write 1 to request,
+       reads 0
+   * - 0x044
+     - ``L0P_STATUS``
+     - RO
+     - 0
+     - [2:0] L0p state, [4:3] last outcome (0 none, 1 done, 2 rejected,
+       3 abandoned), [6:5] width code in force
+   * - 0x100 to 0x14C
+     - counters
+     - RO, write clears
+     - 0
+     - counter *i* at 0x100 + 4i, table below
+
+L0p state 0 is idle. The other codes are the width control's own and are
+reported for debug only. The link state code 3 is not used.
+
+Interrupts
+~~~~~~~~~~
+
+Each bit of ``INT_STATUS`` is set by its event and cleared by writing 1.
+``irq`` is the OR of ``INT_STATUS & INT_ENABLE`` and follows the registers in
+the same cycle.
+
+===  ==========  ===========================================================
+bit  name        set when
+===  ==========  ===========================================================
+0    LINK_UP     the link enters active
+1    LINK_DOWN   the link leaves active
+2    BAD_FLIT    a received flit is bad
+3    REPLAY      the replay timer expires
+4    RETRAIN     retraining is requested by the replay limit or by software
+5    L0P_DONE    an L0p change completes
+6    L0P_FAIL    an L0p request is rejected or abandoned
+7    PROTOCOL    a protocol error is counted
+===  ==========  ===========================================================
+
+Counters
+~~~~~~~~
+
+Each counter is 32 bits, read-only, wraps, and is cleared by any write to its
+address whatever the strobes. Each counts at most one event per cycle.
+
+=====  =======  ==================  ==================================================
+index  offset   name                counts
+=====  =======  ==================  ==================================================
+0      0x100    TX_FLITS            payload flits sent, new and resent
+1      0x104    TX_NOPS             NOP flits sent
+2      0x108    RX_FLITS            payload flits delivered in order, each number once
+3      0x10C    CORRECTED           good flits in which the FEC changed a byte
+4      0x110    BAD                 bad flits (uncorrectable or CRC mismatch)
+5      0x114    DUPLICATES          good payload flits dropped as duplicates
+6      0x118    HELD                good payload flits written to a hold slot
+7      0x11C    NAK_SENT            naks sent, both kinds, repeats included
+8      0x120    NAK_RECEIVED        naks received in good flits
+9      0x124    NAK_IGNORED         received naks naming a number not unacknowledged
+10     0x128    SEL_RESENDS         flits resent for a selective nak
+11     0x12C    GBN_RESENDS         flits resent in a go-back-N
+12     0x130    TIMER_EXPIRIES      replay timer expiries
+13     0x134    RETRAINS            retrain requests from the replay limit or from
+                                    software (not the request after reset)
+14     0x138    L0P_DONE            L0p changes completed
+15     0x13C    L0P_REJECTED        L0p requests rejected, locally or by the partner
+16     0x140    L0P_ABANDONED       L0p requests abandoned
+17     0x144    PROTOCOL_ERRORS     protocol errors (reserved count or message kind,
+                                    bad prefix)
+18     0x148    LINK_DOWNS          times the link left active
+19     0x14C    GBN_NAKS            go-back-N naks sent
+=====  =======  ==================  ==================================================
+
+The retrain request that follows reset is not counted and sets no interrupt,
+so every counter and ``INT_STATUS`` read 0 after reset until an event occurs.
+
+
+Where requests meet
+-------------------
+
+The table gives the outcome wherever two requests can meet on one state,
+address or resource. Where it says the order is free, the reference model
+must accept either order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - acknowledgement and nak in one flit
+     - the acknowledgement is applied first, then the nak, which is ignored and
+       counted if its flit is no longer unacknowledged
+   * - acknowledgement and held range in one flit
+     - the acknowledgement first, then the range. Freeing a flit twice has no
+       further effect.
+   * - selective resend, go-back-N and new data pending for one slot
+     - selective resend, then go-back-N, then new data, then NOP
+   * - nak for a flit whose resend is already in flight
+     - the flit is resent again if still unacknowledged, and the receiver drops
+       the extra copy as a duplicate. The nak retry interval keeps this rare.
+   * - go-back-N nak while a go-back-N is running
+     - the go-back-N continues from the older of the running position and the
+       named number
+   * - replay timer expiry while a go-back-N is running
+     - the go-back-N restarts from the oldest unacknowledged flit
+   * - acknowledgement of a flit queued for a selective resend
+     - the resend is skipped
+   * - arrival of a good flit while held flits are released
+     - the arrival goes to its slot and leaves in sequence order
+   * - arrival of a flit already held
+     - dropped as a duplicate, its link payload used
+   * - arrival one hold-buffer size after a missing flit
+     - dropped, with a go-back-N nak
+   * - resend that fills a hole while the hold buffer is short of room
+     - held, because the room test applies only above the highest held number
+   * - messages competing for one flit
+     - nak and held range first, then L0p, then credit updates. The order
+       between naks and held ranges is free. While the link is not active only
+       init messages are sent.
+   * - credit charge and credit update for one pool in one cycle
+     - both applied
+   * - credit return and update being sent for one pool in one cycle
+     - the return goes into the next update of that pool
+   * - ``m_rx_np_done`` pulse and a packet's last word in one cycle
+     - both returns applied
+   * - counter cleared by a write in the cycle it counts
+     - reads 1 afterwards, the event is not lost
+   * - ``INT_STATUS`` bit written 1 in the cycle its event sets it
+     - the bit stays set
+   * - timer or limit register written while in use
+     - the new value is used from the next start of that timer or interval.
+       Whether a running count sees it is free.
+   * - two retrain requests in one cycle (software, replay limit, after reset)
+     - one ``phy_retrain`` pulse, counted once
+   * - software L0p request while one is in progress or a partner request is
+       being answered
+     - ignored and counted as rejected
+   * - software L0p request for the width in force, for width code 3 on the
+       small build, or while the link is not active
+     - ignored and counted as rejected
+   * - crossing L0p requests
+     - the higher width, unless only the lower carries priority, and both
+       ends reach the same result
+   * - retraining during an L0p change
+     - the change is cancelled and counted as abandoned, and the width
+       returns to full
+   * - a good non-init flit in the cycle the init time-out expires
+     - the flit wins and the link stays active
+   * - good init flit while active, before any good non-init flit
+     - ignored
+   * - good init flit while active, after a good non-init flit
+     - the link goes down and re-inits
+   * - fall of ``phy_link_up`` with any other event
+     - the link goes down
+   * - link leaves active while a packet is open on ``s_tx``
+     - the rest of the packet is accepted and dropped
+   * - link leaves active while a packet is open on ``m_rx``
+     - the packet ends with abort
+   * - link leaves active while a beat waits on ``s_tx`` with no packet open
+     - the beat waits, not accepted, until the link is active and its flags
+       are set again
+   * - reset of one end alone
+     - the reset end retrains and inits, the partner goes down on its first
+       good init flit, and both become active again. Packets in flight are
+       lost as stated under Link state.
