@@ -720,9 +720,9 @@ the ring holds the sum of the pools.
 pool           large hdr   large data  small hdr   small data
 =============  ==========  ==========  ==========  ==========
 posted         512         2,048       128         512
-non-posted     256         1,024       64          256
+non-posted     256         2,048       64          1,152
 completion     512         2,048       128         512
-shared         2,560       23,808      640         5,952
+shared         2,560       22,784      640         5,056
 total          3,840       28,928      960         7,232
 =============  ==========  ==========  ==========  ==========
 
@@ -734,11 +734,17 @@ Sender. For each of the eight pools the sender keeps a 16-bit consumed count
 C and a 16-bit limit L, both zero when the link becomes active. A credit
 update sets L to its limit. The available credit is L - C modulo 2^16.
 
-* ``s_tx_credit_ready[c]`` is set when the dedicated pools of class *c* hold
-  at least 8 header and 320 data credits after every charge already taken,
-  or else, for the posted and completion classes only, when the shared pools
-  do. The flag records which pools it came from. Non-posted packets never use
-  the shared pools.
+* The worst-case charge of one beat is 8 headers and 320 data words on the
+  large build and 2 headers and 272 data words on the small build (every
+  segment starts a packet, all but the last end inside the beat and the last
+  is 256 words long). The exact charge of an accepted beat is known only two
+  cycles later, so until then each accepted beat is reserved at the
+  worst-case charge in the pools it draws on.
+* ``s_tx_credit_ready[c]`` is registered. It is set when the dedicated pools
+  of class *c*, less the reservations of beats whose exact charge is not yet
+  counted, still hold one more worst-case charge, or else, for the posted and
+  completion classes only, when the shared pools do. The flag records which
+  pools it came from. Non-posted packets never use the shared pools.
 * An accepted beat is charged exactly, one header and length + 1 data credits
   for each packet it starts, to the pools that the class's flag chose. The
   whole packet is charged at its start, so it never waits for credits later.

@@ -145,7 +145,12 @@ Receive path
 
 The lane striper restarts beat phase and flit index on the first valid beat
 after ``phy_ready`` rises and presents each assembled flit in R1 with
-``ls_rx_flit_valid``. The FEC unit presents the corrected payload and the used
+``ls_rx_flit_valid``. ``ls_rx_flit_index`` is the index of the flit on
+``ls_rx_flit``. While ``wc_rx_switch`` is high, the flit two after the one on
+``ls_rx_flit`` is assembled at ``wc_rx_width``, and ``wc_rx_width`` also sets
+the width at each framing restart. ``ls_tx_flit_index`` counts the flits whose
+last beat has entered ``phy_tx_data`` since ``phy_ready`` rose. The striper
+delays ``wc_tx_width`` by two cycles to align it with ``tp_share`` in T3. The FEC unit presents the corrected payload and the used
 word count in R2 (not yet CRC-checked) and, in R4, ``fe_lp_valid`` for every
 flit, ``fe_good`` and the corrected link payload ``fe_lp``. Every unit that
 acts on the link payload (replay, flow control, width control, sequencer)

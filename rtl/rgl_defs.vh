@@ -100,28 +100,32 @@
 `define RGL_POOLS 4                     // P, NP, CPL, shared
 `define RGL_POOL_SHARED 2'd3
 `define RGL_CREDIT_W 16
-`define RGL_FLAG_HDR 8                  // worst-case charge of two beats
-`define RGL_FLAG_DATA 320
+// worst-case charge of one beat: every segment starts a packet, all but the
+// last end inside the beat and the last is 256 words long
+`define RGL_L_FLAG_HDR 8
+`define RGL_L_FLAG_DATA 320
+`define RGL_S_FLAG_HDR 2
+`define RGL_S_FLAG_DATA 272
 
 // pool sizes in words, large build (ring 32,768 words)
 `define RGL_L_HDR_P 512
 `define RGL_L_DATA_P 2048
 `define RGL_L_HDR_NP 256
-`define RGL_L_DATA_NP 1024
+`define RGL_L_DATA_NP 2048
 `define RGL_L_HDR_CPL 512
 `define RGL_L_DATA_CPL 2048
 `define RGL_L_HDR_SH 2560
-`define RGL_L_DATA_SH 23808
+`define RGL_L_DATA_SH 22784
 `define RGL_L_RING_WORDS 32768
 // pool sizes in words, small build (ring 8,192 words)
 `define RGL_S_HDR_P 128
 `define RGL_S_DATA_P 512
 `define RGL_S_HDR_NP 64
-`define RGL_S_DATA_NP 256
+`define RGL_S_DATA_NP 1152
 `define RGL_S_HDR_CPL 128
 `define RGL_S_DATA_CPL 512
 `define RGL_S_HDR_SH 640
-`define RGL_S_DATA_SH 5952
+`define RGL_S_DATA_SH 5056
 `define RGL_S_RING_WORDS 8192
 
 // LINK STATES

@@ -1,0 +1,78 @@
+// Assertions on beat timing, idle lanes and flit indices, bound into rgl_lane_stripe.
+
+`include "rgl_defs.vh"
+
+module rgl_lane_stripe_checker #(
+    parameter LANES = 16
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            phy_ready,
+    input logic                            tx_flit_valid,
+    input logic [        `RGL_WIDTH_W-1:0] tx_width_t3,
+    input logic [LANES*`RGL_LANE_BITS-1:0] phy_tx_data,
+    input logic                            phy_tx_valid,
+    input logic                            phy_rx_valid,
+    input logic                            rx_flit_valid,
+    input logic [         `RGL_FIDX_W-1:0] rx_flit_index
+);
+
+  // TRANSMIT
+  a_valid_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> phy_tx_valid == $past(
+      tx_flit_valid
+  ));
+
+  a_valid_low_in_reset :
+  assert property (@(posedge clk) $past(!rst_n) |-> !phy_tx_valid);
+
+  // Lanes above the width in force carry zero.
+  logic [`RGL_WIDTH_W-1:0] out_width;
+  always_ff @(posedge clk) out_width <= tx_width_t3;
+  for (genvar gl = 1; gl < LANES; gl++) begin : g_lane
+    a_idle_lane_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phy_tx_valid && gl >= (LANES >> out_width) |->
+        phy_tx_data[gl*`RGL_LANE_BITS+:`RGL_LANE_BITS] == '0);
+  end
+
+  // RECEIVE
+  a_flit_from_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_flit_valid |-> $past(
+      phy_rx_valid && phy_ready
+  ));
+
+  // Flit indices count up from zero after each restart.
+  logic restarted;
+  logic [`RGL_FIDX_W-1:0] last_index;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !phy_ready) begin
+      restarted <= 1'b1;
+    end else if (rx_flit_valid) begin
+      restarted  <= 1'b0;
+      last_index <= rx_flit_index;
+    end
+  end
+
+  a_index_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_flit_valid |-> rx_flit_index == (restarted ? '0 : last_index + 1'b1));
+
+endmodule
+
+bind rgl_lane_stripe rgl_lane_stripe_checker #(
+    .LANES(LANES)
+) u_lane_stripe_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .phy_ready    (phy_ready),
+    .tx_flit_valid(tx_flit_valid),
+    .tx_width_t3  (tx_width_t3_reg),
+    .phy_tx_data  (phy_tx_data),
+    .phy_tx_valid (phy_tx_valid),
+    .phy_rx_valid (phy_rx_valid),
+    .rx_flit_valid(rx_flit_valid),
+    .rx_flit_index(rx_flit_index)
+);

@@ -1,0 +1,114 @@
+// Assertions on transmit framing, lane power and L0p messages, bound into rgl_width_ctrl.
+
+`include "rgl_defs.vh"
+
+module rgl_width_ctrl_checker #(
+    parameter LANES = 16
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [ `RGL_LINK_W-1:0] link_state,
+    input logic                    link_reset,
+    input logic                    phy_ready,
+    input logic [       LANES-1:0] phy_lane_idle,
+    input logic                    msg_valid,
+    input logic                    msg_taken,
+    input logic                    tx_run,
+    input logic                    tx_slot_start,
+    input logic                    tx_slot_end,
+    input logic [             3:0] tx_share,
+    input logic [`RGL_WIDTH_W-1:0] tx_width,
+    input logic [             2:0] l0p_state,
+    input logic                    ev_l0p_done,
+    input logic                    ev_l0p_abandoned
+);
+
+  localparam integer BEATS_FULL = 16 / LANES;
+  wire [4:0] beats = 5'(BEATS_FULL << tx_width);
+  wire [LANES-1:0] used = {LANES{1'b1}} >> (LANES - (LANES >> tx_width));
+
+  // FRAMING
+  a_width_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) (LANES >> tx_width) >= 1);
+
+  a_start_at_share_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_run |-> tx_slot_start == (tx_share == 4'd0));
+
+  a_end_at_last_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_run |-> tx_slot_end == ({1'b0, tx_share} == beats - 5'd1));
+
+  a_marks_only_running :
+  assert property (@(posedge clk) disable iff (!rst_n) !tx_run |-> !tx_slot_start && !tx_slot_end);
+
+  // Inside a slot the shares follow one another at one width and the slot never stops.
+  a_slot_continues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_run && !tx_slot_end |=>
+      tx_run && !tx_slot_start && tx_share == $past(
+      tx_share
+  ) + 4'd1 && $stable(
+      tx_width
+  ));
+
+  a_slot_follows_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_run && tx_slot_end |=> !tx_run || tx_slot_start);
+
+  a_no_slot_without_phy :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_slot_start |-> $past(phy_ready));
+
+  a_full_width_every_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_run && tx_width == `RGL_WIDTH_FULL && LANES == 16 |-> tx_slot_start && tx_slot_end);
+
+  a_full_after_retrain :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_slot_start && !$past(
+      tx_run
+  ) |-> tx_width == `RGL_WIDTH_FULL);
+
+  // LANES
+  a_used_lanes_awake :
+  assert property (@(posedge clk) disable iff (!rst_n) (phy_lane_idle & used) == '0);
+
+  a_lanes_awake_in_reset :
+  assert property (@(posedge clk) $past(!rst_n) |-> phy_lane_idle == '0);
+
+  // MESSAGES AND EVENTS
+  // A message stays until taken, unless the change it belongs to is cancelled or an answer
+  // is dropped at the partner's limit.
+  a_message_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid && !msg_taken && phy_ready && link_state == `RGL_LINK_ACTIVE && !link_reset &&
+      l0p_state != 3'd2 |=> msg_valid);
+
+  a_events_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ev_l0p_done && ev_l0p_abandoned));
+
+  a_idle_without_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_state != `RGL_LINK_ACTIVE |=> l0p_state == 3'd0);
+
+endmodule
+
+bind rgl_width_ctrl rgl_width_ctrl_checker #(
+    .LANES(LANES)
+) u_width_ctrl_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .link_state      (link_state),
+    .link_reset      (link_reset),
+    .phy_ready       (phy_ready),
+    .phy_lane_idle   (phy_lane_idle),
+    .msg_valid       (msg_valid),
+    .msg_taken       (msg_taken),
+    .tx_run          (tx_run),
+    .tx_slot_start   (tx_slot_start),
+    .tx_slot_end     (tx_slot_end),
+    .tx_share        (tx_share),
+    .tx_width        (tx_width),
+    .l0p_state       (l0p_state),
+    .ev_l0p_done     (ev_l0p_done),
+    .ev_l0p_abandoned(ev_l0p_abandoned)
+);

@@ -1,0 +1,17 @@
+include ../../../tools/flow.mk
+
+REGS_LIST = dv/unit/regs/regs.f
+REGS_SEEDS ?= 1 2 3
+REGS_VL_DIR = $(BUILD_DIR)/unit-regs/verilator
+
+# The same testbench under Verilator, for coverage later.
+regs_verilator = cd $(ROOT) && mkdir -p $(REGS_VL_DIR) && verilator --binary --timescale 1ns/1ps --timing --assert -Wno-fatal -Wno-lint \
+  -Wno-style --top-module tb_regs -Mdir $(REGS_VL_DIR) -f $(REGS_LIST) >/dev/null && \
+  $(REGS_VL_DIR)/Vtb_regs +verilator+seed+$(1)
+
+.PHONY: test
+test:
+	@st=0; \
+	$(foreach s,$(REGS_SEEDS),$(call check,regs-sim-$(s),$(call sim_run,regs-$(s),$(s),-f $(REGS_LIST) --top tb_regs $(call sim_random_start,$(s),rgl_regs)))) \
+	$(call check,regs-verilator,$(call regs_verilator,1)) \
+	exit $$st

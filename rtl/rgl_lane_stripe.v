@@ -1,0 +1,242 @@
+// Lane striping of flit beats to the PHY and flit assembly from it.
+
+`include "rgl_defs.vh"
+
+module rgl_lane_stripe #(
+    parameter LANES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire phy_ready,
+
+    // TRANSMIT, T3
+    input  wire [      `RGL_FLIT_BITS-1:0] tx_flit,
+    input  wire                            tx_flit_valid,
+    input  wire [                     3:0] tx_share,
+    input  wire [        `RGL_WIDTH_W-1:0] tx_width,       // aligned with T1
+    output wire [LANES*`RGL_LANE_BITS-1:0] phy_tx_data,
+    output wire                            phy_tx_valid,
+
+    // RECEIVE
+    input  wire [LANES*`RGL_LANE_BITS-1:0] phy_rx_data,
+    input  wire                            phy_rx_valid,
+    input  wire [        `RGL_WIDTH_W-1:0] rx_width,
+    input  wire                            rx_switch,
+    output wire [      `RGL_FLIT_BITS-1:0] rx_flit,        // R1
+    output wire                            rx_flit_valid,
+    output wire [         `RGL_FIDX_W-1:0] rx_flit_index,
+    output wire [         `RGL_FIDX_W-1:0] tx_flit_index
+);
+
+  localparam LANE_BYTES = `RGL_LANE_BITS / 8;
+  localparam PHY_BITS = LANES * `RGL_LANE_BITS;
+  // width codes in use: x16 to x2 on the large build, x4 to x1 on the small one
+  localparam WIDTHS = (LANES >= 16) ? 4 : ((LANES >= 8) ? 4 : ((LANES >= 4) ? 3 : 2));
+
+  localparam integer BEATS_FULL_I = 16 / LANES;
+  localparam [4:0] BEATS_FULL = BEATS_FULL_I[4:0];
+
+  // A width code the build does not have is taken as full width.
+  function [`RGL_WIDTH_W-1:0] legal;
+    input [`RGL_WIDTH_W-1:0] code;
+    begin
+      legal = ({30'd0, code} < WIDTHS) ? code : `RGL_WIDTH_FULL;
+    end
+  endfunction
+
+  function [4:0] beats_of;
+    input [`RGL_WIDTH_W-1:0] code;
+    begin
+      beats_of = BEATS_FULL << code;
+    end
+  endfunction
+
+  // TRANSMIT WIDTH, T1 TO T3
+  // The framing width is registered twice here to line it up with the share at T3.
+  reg [`RGL_WIDTH_W-1:0] tx_width_t2_reg;
+  reg [`RGL_WIDTH_W-1:0] tx_width_t3_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_width_t2_reg <= `RGL_WIDTH_FULL;
+      tx_width_t3_reg <= `RGL_WIDTH_FULL;
+    end else begin
+      tx_width_t2_reg <= legal(tx_width);
+      tx_width_t3_reg <= tx_width_t2_reg;
+    end
+  end
+
+  // TRANSMIT STRIPING
+  // Beat byte j goes to lane j mod W at byte position j / W.
+  wire [PHY_BITS*WIDTHS-1:0] tx_lanes_by_width;
+
+  genvar gw;
+  genvar gl;
+  genvar gp;
+  generate
+    for (gw = 0; gw < WIDTHS; gw = gw + 1) begin : g_tx_width
+      localparam W = LANES >> gw;
+      localparam BEAT_BITS = W * `RGL_LANE_BITS;
+      localparam BEATS = `RGL_FLIT_BITS / BEAT_BITS;
+      wire [BEAT_BITS-1:0] beat;
+      if (BEATS == 1) begin : g_one
+        assign beat = tx_flit;
+      end else begin : g_many
+        wire [BEAT_BITS-1:0] beats[0:BEATS-1];
+        genvar gb;
+        for (gb = 0; gb < BEATS; gb = gb + 1) begin : g_beat
+          assign beats[gb] = tx_flit[gb*BEAT_BITS+:BEAT_BITS];
+        end
+        assign beat = beats[tx_share[$clog2(BEATS)-1:0]];
+      end
+      for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
+        for (gp = 0; gp < LANE_BYTES; gp = gp + 1) begin : g_byte
+          if (gl < W) begin : g_used
+            assign tx_lanes_by_width[gw*PHY_BITS+gl*`RGL_LANE_BITS+gp*8+:8] = beat[(gp*W+gl)*8+:8];
+          end else begin : g_idle
+            assign tx_lanes_by_width[gw*PHY_BITS+gl*`RGL_LANE_BITS+gp*8+:8] = 8'd0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  reg [PHY_BITS-1:0] phy_tx_data_reg;
+  reg phy_tx_valid_reg;
+
+  always @(posedge clk) begin
+    phy_tx_data_reg <= tx_lanes_by_width[{30'd0, tx_width_t3_reg}*PHY_BITS+:PHY_BITS];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phy_tx_valid_reg <= 1'b0;
+    end else begin
+      phy_tx_valid_reg <= tx_flit_valid;
+    end
+  end
+
+  // TRANSMIT FLIT INDEX
+  // Counts flits whose last beat has entered the output register since phy_ready rose.
+  reg [`RGL_FIDX_W-1:0] tx_index_reg;
+  wire tx_last = tx_flit_valid & ({1'b0, tx_share} == beats_of(tx_width_t3_reg) - 5'd1);
+
+  always @(posedge clk) begin
+    if (!rst_n || !phy_ready) begin
+      tx_index_reg <= {`RGL_FIDX_W{1'b0}};
+    end else if (tx_last) begin
+      tx_index_reg <= tx_index_reg + 1'b1;
+    end
+  end
+
+  // RECEIVE FRAMING
+  // Framing restarts on the first valid beat after phy_ready rises. A switch takes effect at
+  // the start of the flit two after the one on rx_flit when rx_switch is seen.
+  reg restart_reg;
+  reg [3:0] beat_reg;
+  reg [`RGL_WIDTH_W-1:0] width_reg;
+  reg switch_pending_reg;
+  reg [`RGL_WIDTH_W-1:0] switch_width_reg;
+  reg [`RGL_FIDX_W-1:0] switch_index_reg;
+  reg [`RGL_FIDX_W-1:0] start_index_reg;  // index of the next flit to start
+  reg [`RGL_FIDX_W-1:0] flit_index_reg;  // index of the flit in assembly
+  reg [`RGL_FIDX_W-1:0] rx_index_reg;
+  reg rx_valid_reg;
+
+  wire beat_in = phy_rx_valid & phy_ready;
+  wire flit_start = beat_in & (restart_reg | (beat_reg == 4'd0));
+  wire [`RGL_FIDX_W-1:0] this_start_index = restart_reg ? {`RGL_FIDX_W{1'b0}} : start_index_reg;
+  wire take_switch = flit_start & switch_pending_reg & ~restart_reg &
+      (this_start_index == switch_index_reg);
+  wire [`RGL_WIDTH_W-1:0] beat_width = restart_reg ? legal(
+      rx_width
+  ) : (take_switch ? switch_width_reg : width_reg);
+  wire [3:0] beat_index = (restart_reg | flit_start) ? 4'd0 : beat_reg;
+  wire [4:0] beat_count = beats_of(beat_width);
+  wire flit_end = beat_in & ({1'b0, beat_index} == beat_count - 5'd1);
+
+  always @(posedge clk) begin
+    if (!rst_n || !phy_ready) begin
+      restart_reg <= 1'b1;
+      beat_reg <= 4'd0;
+      width_reg <= `RGL_WIDTH_FULL;
+      switch_pending_reg <= 1'b0;
+      switch_width_reg <= `RGL_WIDTH_FULL;
+      switch_index_reg <= {`RGL_FIDX_W{1'b0}};
+      start_index_reg <= {`RGL_FIDX_W{1'b0}};
+      flit_index_reg <= {`RGL_FIDX_W{1'b0}};
+    end else begin
+      if (beat_in) begin
+        restart_reg <= 1'b0;
+        width_reg <= beat_width;
+        beat_reg <= flit_end ? 4'd0 : beat_index + 4'd1;
+      end
+      if (flit_start) begin
+        start_index_reg <= this_start_index + 1'b1;
+        flit_index_reg  <= this_start_index;
+      end
+      if (rx_switch) begin
+        switch_pending_reg <= 1'b1;
+        switch_width_reg   <= legal(rx_width);
+        switch_index_reg   <= rx_index_reg + {{(`RGL_FIDX_W - 2) {1'b0}}, 2'd2};
+      end else if (take_switch) begin
+        switch_pending_reg <= 1'b0;
+      end
+    end
+  end
+
+  // RECEIVE ASSEMBLY
+  // Each flit byte is loaded from its fixed lane and position for the beat width in use.
+  reg [`RGL_FLIT_BITS-1:0] assembly_reg;
+  reg [`RGL_FLIT_BITS-1:0] assembly_next;
+  reg [`RGL_FLIT_BITS-1:0] rx_flit_reg;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < `RGL_FLIT_BYTES; gi = gi + 1) begin : g_rx_byte
+      wire [  WIDTHS-1:0] hit;
+      wire [8*WIDTHS-1:0] source;
+      for (gw = 0; gw < WIDTHS; gw = gw + 1) begin : g_width
+        localparam W = LANES >> gw;
+        localparam BEAT_BYTES = LANE_BYTES * W;
+        localparam J = gi % BEAT_BYTES;
+        localparam integer BEAT = gi / BEAT_BYTES;
+        assign hit[gw] = (beat_width == gw) && (beat_index == BEAT[3:0]);
+        assign source[gw*8+:8] = phy_rx_data[(J%W)*`RGL_LANE_BITS+(J/W)*8+:8];
+      end
+      reg [7:0] value;
+      integer wi;
+      always @(*) begin
+        value = assembly_reg[gi*8+:8];
+        for (wi = 0; wi < WIDTHS; wi = wi + 1) begin
+          if (beat_in && hit[wi]) value = source[wi*8+:8];
+        end
+      end
+      always @(*) assembly_next[gi*8+:8] = value;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    assembly_reg <= assembly_next;
+    if (flit_end) rx_flit_reg <= assembly_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !phy_ready) begin
+      rx_valid_reg <= 1'b0;
+      rx_index_reg <= {`RGL_FIDX_W{1'b0}};
+    end else begin
+      rx_valid_reg <= flit_end;
+      if (flit_end) rx_index_reg <= flit_start ? this_start_index : flit_index_reg;
+    end
+  end
+
+  // OUTPUTS
+  assign phy_tx_data = phy_tx_data_reg;
+  assign phy_tx_valid = phy_tx_valid_reg;
+  assign rx_flit = rx_flit_reg;
+  assign rx_flit_valid = rx_valid_reg;
+  assign rx_flit_index = rx_index_reg;
+  assign tx_flit_index = tx_index_reg;
+
+endmodule

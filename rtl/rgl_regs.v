@@ -1,0 +1,261 @@
+// APB4 register file, event counters and interrupt of Redgum-LL.
+
+`include "rgl_defs.vh"
+
+module rgl_regs #(
+    parameter LANES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // APB4 SLAVE
+    input  wire                   s_apb_psel,
+    input  wire                   s_apb_penable,
+    input  wire                   s_apb_pwrite,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`RGL_APB_AW-1:0] s_apb_paddr,    // bits 1:0 ignored
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [           31:0] s_apb_pwdata,
+    input  wire [            3:0] s_apb_pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [            2:0] s_apb_pprot,    // ignored, every access is allowed
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [           31:0] s_apb_prdata,
+    output wire                   s_apb_pready,
+    output wire                   s_apb_pslverr,
+    output wire                   irq,
+
+    // EVENTS AND STATUS
+    input wire [`RGL_COUNTERS-1:0] events,
+    input wire [  `RGL_LINK_W-1:0] link_state,
+    input wire                     ev_link_up,
+    input wire                     ev_link_down,
+    input wire                     ev_bad_flit,
+    input wire                     ev_replay,
+    input wire                     ev_retrain,
+    input wire                     ev_l0p_done,
+    input wire                     ev_l0p_fail,
+    input wire                     ev_protocol,
+    input wire                     phy_ready,
+    input wire [ `RGL_WIDTH_W-1:0] width,
+    input wire [              2:0] l0p_state,
+    input wire [              1:0] l0p_outcome,
+
+    // CONFIGURATION
+    output wire [            15:0] replay_timer,
+    output wire [             7:0] replay_limit,
+    output wire [            15:0] nak_retry,
+    output wire [             8:0] hold_room,
+    output wire [             7:0] held_repeat,
+    output wire [            15:0] l0p_ack_limit,
+    output wire [            15:0] l0p_abandon_limit,
+    output wire [            15:0] init_timeout,
+    output wire                    l0p_req,
+    output wire [`RGL_WIDTH_W-1:0] l0p_width,
+    output wire                    l0p_prio,
+    output wire                    retrain_req
+);
+
+  localparam SEGMENTS = LANES / 2;
+  localparam ROWS = (LANES >= 16) ? 256 : 64;
+  localparam [31:0] BUILD_VALUE = (ROWS << 16) | (SEGMENTS << 8) | LANES;
+  localparam CNT_W = 32;
+
+  // ACCESS DECODE
+  wire read_access = s_apb_psel & s_apb_penable & ~s_apb_pwrite;
+  wire write_access = s_apb_psel & s_apb_penable & s_apb_pwrite & rst_n;
+
+  wire [`RGL_APB_AW-1:0] address = {s_apb_paddr[`RGL_APB_AW-1:2], 2'b00};
+  wire [31:0] strobe_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`RGL_APB_AW-1:0] cnt_offset = address - `RGL_REG_CNT_BASE;
+  wire in_cnt_range = (address >= `RGL_REG_CNT_BASE) &&
+      (address < `RGL_REG_CNT_BASE + 4 * `RGL_COUNTERS);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [4:0] cnt_index = cnt_offset[6:2];
+
+  reg mapped;
+  reg [31:0] read_value;
+  wire [`RGL_COUNTERS*32-1:0] count_flat;
+  always @(*) begin
+    case (address)
+      `RGL_REG_ID, `RGL_REG_BUILD, `RGL_REG_CONTROL, `RGL_REG_STATUS, `RGL_REG_INT_STATUS,
+          `RGL_REG_INT_ENABLE, `RGL_REG_REPLAY_TIMER, `RGL_REG_REPLAY_LIMIT, `RGL_REG_NAK_RETRY,
+          `RGL_REG_HOLD_ROOM, `RGL_REG_L0P_ACK_LIMIT, `RGL_REG_L0P_ABANDON_LIMIT,
+          `RGL_REG_INIT_TIMEOUT, `RGL_REG_HELD_REPEAT, `RGL_REG_L0P_REQUEST,
+          `RGL_REG_L0P_STATUS:
+      mapped = 1'b1;
+      default: mapped = in_cnt_range;
+    endcase
+  end
+
+  wire wr_valid = write_access & mapped;
+
+  // Only the control pulses and the clear bits are taken from the raw write data.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] wdata_masked = s_apb_pwdata & strobe_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // CONFIGURATION REGISTERS
+  reg [15:0] replay_timer_reg;
+  reg [7:0] replay_limit_reg;
+  reg [15:0] nak_retry_reg;
+  reg [8:0] hold_room_reg;
+  reg [15:0] l0p_ack_limit_reg;
+  reg [15:0] l0p_abandon_limit_reg;
+  reg [15:0] init_timeout_reg;
+  reg [7:0] held_repeat_reg;
+  reg [`RGL_WIDTH_W-1:0] l0p_width_reg;
+  reg l0p_prio_reg;
+  reg l0p_req_reg;
+  reg retrain_req_reg;
+  reg [`RGL_INTS-1:0] int_enable_reg;
+
+  // Bytes with a strobe low keep their value. Reserved bits of the merged word are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] write_merged = (read_value & ~strobe_mask) | (s_apb_pwdata & strobe_mask);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      replay_timer_reg <= `RGL_DEF_REPLAY_TIMER;
+      replay_limit_reg <= `RGL_DEF_REPLAY_LIMIT;
+      nak_retry_reg <= `RGL_DEF_NAK_RETRY;
+      hold_room_reg <= `RGL_DEF_HOLD_ROOM;
+      l0p_ack_limit_reg <= `RGL_DEF_L0P_ACK_LIMIT;
+      l0p_abandon_limit_reg <= `RGL_DEF_L0P_ABANDON_LIMIT;
+      init_timeout_reg <= `RGL_DEF_INIT_TIMEOUT;
+      held_repeat_reg <= `RGL_DEF_HELD_REPEAT;
+      l0p_width_reg <= `RGL_WIDTH_FULL;
+      l0p_prio_reg <= 1'b0;
+      int_enable_reg <= {`RGL_INTS{1'b0}};
+      l0p_req_reg <= 1'b0;
+      retrain_req_reg <= 1'b0;
+    end else begin
+      l0p_req_reg <= 1'b0;
+      retrain_req_reg <= 1'b0;
+      if (wr_valid) begin
+        case (address)
+          `RGL_REG_CONTROL: retrain_req_reg <= wdata_masked[0];
+          `RGL_REG_INT_ENABLE: int_enable_reg <= write_merged[`RGL_INTS-1:0];
+          `RGL_REG_REPLAY_TIMER: replay_timer_reg <= write_merged[15:0];
+          `RGL_REG_REPLAY_LIMIT: replay_limit_reg <= write_merged[7:0];
+          `RGL_REG_NAK_RETRY: nak_retry_reg <= write_merged[15:0];
+          `RGL_REG_HOLD_ROOM: hold_room_reg <= write_merged[8:0];
+          `RGL_REG_L0P_ACK_LIMIT: l0p_ack_limit_reg <= write_merged[15:0];
+          `RGL_REG_L0P_ABANDON_LIMIT: l0p_abandon_limit_reg <= write_merged[15:0];
+          `RGL_REG_INIT_TIMEOUT: init_timeout_reg <= write_merged[15:0];
+          `RGL_REG_HELD_REPEAT: held_repeat_reg <= write_merged[7:0];
+          `RGL_REG_L0P_REQUEST: begin
+            l0p_width_reg <= write_merged[1:0];
+            l0p_prio_reg  <= write_merged[2];
+            l0p_req_reg   <= wdata_masked[31];
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // INTERRUPTS
+  // A status bit written 1 in the cycle its event fires stays set.
+  wire [`RGL_INTS-1:0] int_events;
+  assign int_events[`RGL_INT_LINK_UP] = ev_link_up;
+  assign int_events[`RGL_INT_LINK_DOWN] = ev_link_down;
+  assign int_events[`RGL_INT_BAD_FLIT] = ev_bad_flit;
+  assign int_events[`RGL_INT_REPLAY] = ev_replay;
+  assign int_events[`RGL_INT_RETRAIN] = ev_retrain;
+  assign int_events[`RGL_INT_L0P_DONE] = ev_l0p_done;
+  assign int_events[`RGL_INT_L0P_FAIL] = ev_l0p_fail;
+  assign int_events[`RGL_INT_PROTOCOL] = ev_protocol;
+
+  reg [`RGL_INTS-1:0] int_status_reg;
+  reg irq_reg;
+
+  wire int_status_wr = wr_valid & (address == `RGL_REG_INT_STATUS);
+  wire [`RGL_INTS-1:0] int_clear = int_status_wr ? wdata_masked[`RGL_INTS-1:0] : {`RGL_INTS{1'b0}};
+  wire [`RGL_INTS-1:0] int_status_next = (int_status_reg & ~int_clear) | int_events;
+  wire int_enable_wr_hit = wr_valid & (address == `RGL_REG_INT_ENABLE);
+  wire [`RGL_INTS-1:0] int_enable_next = int_enable_wr_hit ? write_merged[`RGL_INTS-1:0] : int_enable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      int_status_reg <= {`RGL_INTS{1'b0}};
+      irq_reg <= 1'b0;
+    end else begin
+      int_status_reg <= int_status_next;
+      irq_reg <= |(int_status_next & int_enable_next);
+    end
+  end
+
+  // EVENT COUNTERS
+  // A write clears the counter whatever the strobes, and an event in the same cycle still counts.
+  wire cnt_write = wr_valid & in_cnt_range;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < `RGL_COUNTERS; gi = gi + 1) begin : g_count
+      reg [CNT_W-1:0] value_reg;
+      wire clear_hit = cnt_write & (cnt_index == gi);
+      wire [CNT_W-1:0] base = clear_hit ? {CNT_W{1'b0}} : value_reg;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          value_reg <= {CNT_W{1'b0}};
+        end else if (clear_hit | events[gi]) begin
+          value_reg <= base + {{(CNT_W - 1) {1'b0}}, events[gi]};
+        end
+      end
+      assign count_flat[gi*CNT_W+:CNT_W] = value_reg;
+    end
+  endgenerate
+
+  // READ DATA
+  always @(*) begin
+    read_value = 32'd0;
+    case (address)
+      `RGL_REG_ID: read_value = `RGL_ID_VALUE;
+      `RGL_REG_BUILD: read_value = BUILD_VALUE;
+      `RGL_REG_CONTROL: read_value = 32'd0;
+      `RGL_REG_STATUS: read_value = {24'd0, l0p_state, width, phy_ready, link_state};
+      `RGL_REG_INT_STATUS: read_value = {{(32 - `RGL_INTS) {1'b0}}, int_status_reg};
+      `RGL_REG_INT_ENABLE: read_value = {{(32 - `RGL_INTS) {1'b0}}, int_enable_reg};
+      `RGL_REG_REPLAY_TIMER: read_value = {16'd0, replay_timer_reg};
+      `RGL_REG_REPLAY_LIMIT: read_value = {24'd0, replay_limit_reg};
+      `RGL_REG_NAK_RETRY: read_value = {16'd0, nak_retry_reg};
+      `RGL_REG_HOLD_ROOM: read_value = {23'd0, hold_room_reg};
+      `RGL_REG_L0P_ACK_LIMIT: read_value = {16'd0, l0p_ack_limit_reg};
+      `RGL_REG_L0P_ABANDON_LIMIT: read_value = {16'd0, l0p_abandon_limit_reg};
+      `RGL_REG_INIT_TIMEOUT: read_value = {16'd0, init_timeout_reg};
+      `RGL_REG_HELD_REPEAT: read_value = {24'd0, held_repeat_reg};
+      `RGL_REG_L0P_REQUEST: read_value = {29'd0, l0p_prio_reg, l0p_width_reg};
+      `RGL_REG_L0P_STATUS: read_value = {25'd0, width, l0p_outcome, l0p_state};
+      default: begin
+        if (in_cnt_range) read_value = count_flat[cnt_index*CNT_W+:CNT_W];
+      end
+    endcase
+  end
+
+  // OUTPUTS
+  // PREADY follows rst_n, so there are no wait states and nothing is accepted in reset.
+  assign s_apb_pready = rst_n;
+  assign s_apb_prdata = read_access ? read_value : 32'd0;
+  assign s_apb_pslverr = s_apb_psel & s_apb_penable & rst_n & ~mapped;
+  assign irq = irq_reg;
+
+  assign replay_timer = replay_timer_reg;
+  assign replay_limit = replay_limit_reg;
+  assign nak_retry = nak_retry_reg;
+  assign hold_room = hold_room_reg;
+  assign held_repeat = held_repeat_reg;
+  assign l0p_ack_limit = l0p_ack_limit_reg;
+  assign l0p_abandon_limit = l0p_abandon_limit_reg;
+  assign init_timeout = init_timeout_reg;
+  assign l0p_req = l0p_req_reg;
+  assign l0p_width = l0p_width_reg;
+  assign l0p_prio = l0p_prio_reg;
+  assign retrain_req = retrain_req_reg;
+
+endmodule
