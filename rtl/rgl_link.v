@@ -60,8 +60,6 @@ module rgl_link #(
     output wire                          irq
 );
 
-  localparam SEGMENTS = LANES / 2;
-
   // LINK STATE
   wire [`RGL_LINK_W-1:0] fc_link_state;
   wire                   fc_link_active;
@@ -90,7 +88,6 @@ module rgl_link #(
   wire [`RGL_WIDTH_W-1:0] wc_tx_width;
 
   // PACKER
-  wire                   pk_accept;
   wire [`RGL_PAY_BITS-1:0] pk_flit_words;        // flit register
   wire [`RGL_COUNT_W-1:0] pk_flit_count;
   wire                   pk_share_valid;
@@ -239,7 +236,6 @@ module rgl_link #(
       .tx_share         (wc_tx_share),
       .tx_width         (wc_tx_width),
       .slot_new         (rp_slot_new),
-      .accept           (pk_accept),
       .flit_words       (pk_flit_words),
       .flit_count       (pk_flit_count),
       .share_valid      (pk_share_valid),

@@ -36,7 +36,6 @@ module rgl_tx_packer #(
     input wire                    slot_new,
 
     // FLIT, T2
-    output wire                     accept,
     output wire [`RGL_PAY_BITS-1:0] flit_words,
     output wire [ `RGL_COUNT_W-1:0] flit_count,
     output wire                     share_valid,
@@ -98,6 +97,7 @@ module rgl_tx_packer #(
   reg     [                      2:0] starts_class;
   reg                                 starts_reserved;
   wire                                credit_ok;
+  wire                                accept;
   wire                                open_now;
   wire                                keep;
   reg                                 open_after;

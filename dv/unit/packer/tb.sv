@@ -9,6 +9,7 @@ module tb;
   always #5 clk = ~clk;
 
   packer_if #(.LANES(LANES)) bus (.clk(clk));
+  assign bus.accept = bus.s_tx_valid & bus.s_tx_ready;
 
   rgl_tx_packer #(
       .LANES(LANES)
@@ -36,7 +37,6 @@ module tb;
       .tx_share      (bus.tx_share),
       .tx_width      (bus.tx_width),
       .slot_new      (bus.slot_new),
-      .accept        (bus.accept),
       .flit_words    (bus.flit_words),
       .flit_count    (bus.flit_count),
       .share_valid   (bus.share_valid),
