@@ -388,8 +388,9 @@ lp bits   field
 A NOP flit is not sequenced and not stored for replay, but carries the
 acknowledgement and a message like any flit. An init flit carries only an
 init message, its payload region is zero, and its sequence and
-acknowledgement fields are zero and ignored. A good flit with a reserved count is a protocol error and is dropped
-whole, link payload included. Unused message bits are sent as zero and
+acknowledgement fields are zero and ignored. A flit with a reserved count is
+treated as a bad flit (counted in ``BAD`` and naked), so no part of it is
+used. Unused message bits are sent as zero and
 ignored on receive.
 
 Messages
@@ -1172,7 +1173,7 @@ index  offset   name                counts
 14     0x138    L0P_DONE            L0p changes completed
 15     0x13C    L0P_REJECTED        L0p requests rejected, locally or by the partner
 16     0x140    L0P_ABANDONED       L0p requests abandoned
-17     0x144    PROTOCOL_ERRORS     protocol errors (reserved count or message kind,
+17     0x144    PROTOCOL_ERRORS     protocol errors (reserved message kind,
                                     bad prefix)
 18     0x148    LINK_DOWNS          times the link left active
 19     0x14C    GBN_NAKS            go-back-N naks sent

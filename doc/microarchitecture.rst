@@ -117,7 +117,10 @@ later than the previous slot's, so one single-port row suffices.
 In T3 the replay unit presents ``rp_out_valid`` and ``rp_out_share`` for the
 share, ``rp_out_resend`` (words, count, CRC and parity terms come from the
 row read), ``rp_out_payload`` (the flit is sequenced) and ``rp_out_seq``. The
-payload flag and the sequence number must be valid in the last share's T3.
+payload flag, the sequence number and the row's terms must be valid in the T3
+of the link-payload share, the share whose beat holds byte 236. That is the
+last share at every width but x1, where it is share 14 of 16 and share 15
+carries only bytes 240 to 255.
 
 Link payload and protection
 ---------------------------
@@ -129,7 +132,7 @@ T2 and stored with the row) and the term of the link payload and CRC bytes
 (computed in T3). A resent flit thus carries a fresh acknowledgement and
 message at the cost of a small tree only.
 
-In the last share's T3 tx protect assembles the link payload: the used-word
+In the link-payload share's T3 tx protect assembles the link payload: the used-word
 count (63 for an init flit, 0 for a NOP), the sequence number of a payload
 flit, ``sq_ack`` (the next sequence number the local receiver expects) and one
 message. Messages come from three sources, each holding ``*_msg_valid`` and

@@ -1,12 +1,18 @@
 +incdir+rtl
 rtl/rgl_ram_1rw.v
 rtl/rgl_tx_packer.v
+rtl/rgl_crc64_bytes.v
+rtl/rgl_rs_parity.v
+rtl/rgl_rs_correct.v
 rtl/rgl_tx_protect.v
 rtl/rgl_replay.v
 rtl/rgl_lane_stripe.v
 rtl/rgl_width_ctrl.v
 rtl/rgl_rx_fec.v
 rtl/rgl_rx_sequencer.v
+rtl/rgl_rx_parse.v
+rtl/rgl_rx_ring.v
+rtl/rgl_rx_format.v
 rtl/rgl_rx_unpacker.v
 rtl/rgl_flow_control.v
 rtl/rgl_regs.v

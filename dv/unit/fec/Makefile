@@ -1,0 +1,41 @@
+include ../../../tools/flow.mk
+
+FEC_BUILD = $(BUILD_DIR)/fec
+FEC_LIST = dv/unit/fec/fec.f
+VECTORS = dv/tests/cases/fec
+SEEDS ?= 1 2 3
+LANE_BUILDS ?= 16 4
+VERILATOR ?= verilator
+VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4
+DUTS = rgl_tx_protect rgl_rx_fec
+FEC_RTL = rtl/rgl_crc64_bytes.v rtl/rgl_rs_parity.v rtl/rgl_rs_correct.v
+
+sim_args = -f $(FEC_LIST) --top tb +define+FEC_LANES=$(1) +vectors=$(VECTORS) \
+  $(foreach dut,$(DUTS),$(call sim_random_start,$(2),$(dut)))
+
+.PHONY: test test-sim test-verilator lint vectors
+
+test: test-sim test-verilator
+
+# Every run starts both units from a random register state drawn from its seed.
+test-sim:
+	@st=0; \
+	$(foreach lanes,$(LANE_BUILDS),$(foreach seed,$(SEEDS), \
+	  $(call check,fec-x$(lanes)-sim-$(seed),$(call sim_run,fec-x$(lanes)-sim-$(seed),$(seed),$(call sim_args,$(lanes),$(seed)))))) \
+	exit $$st
+
+test-verilator:
+	@st=0; \
+	$(foreach lanes,$(LANE_BUILDS), \
+	  $(call check,fec-x$(lanes)-verilator-build,cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) +define+FEC_LANES=$(lanes) -f $(FEC_LIST) --top-module tb -Mdir $(FEC_BUILD)/verilator_x$(lanes) -o vtb) \
+	  $(foreach seed,$(SEEDS),$(call check,fec-x$(lanes)-verilator-$(seed),cd $(ROOT) && $(FEC_BUILD)/verilator_x$(lanes)/vtb +verilator+seed+$(seed) +vectors=$(VECTORS) && grep -q '^PASS' $(LOG_DIR)/fec-x$(lanes)-verilator-$(seed).log))) \
+	exit $$st
+
+lint:
+	@st=0; \
+	$(foreach lanes,$(LANE_BUILDS),$(foreach dut,$(DUTS), \
+	  $(call check,fec-x$(lanes)-lint-$(dut),cd $(ROOT) && $(VERILATOR) --lint-only -Wall --default-language 1364-2005 -Irtl -GLANES=$(lanes) dv/lint/waivers.vlt $(FEC_RTL) rtl/$(dut).v --top-module $(dut)))) \
+	exit $$st
+
+vectors:
+	cd $(ROOT) && python3 dv/scripts/gen_fec_vectors.py --seed 1

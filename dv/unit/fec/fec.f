@@ -1,0 +1,11 @@
++incdir+rtl
+rtl/rgl_crc64_bytes.v
+rtl/rgl_rs_parity.v
+rtl/rgl_rs_correct.v
+rtl/rgl_tx_protect.v
+rtl/rgl_rx_fec.v
+dv/bind/rgl_tx_protect_checker.sv
+dv/bind/rgl_rx_fec_checker.sv
+dv/unit/fec/fec_if.sv
+dv/unit/fec/fec_tb_pkg.sv
+dv/unit/fec/tb.sv

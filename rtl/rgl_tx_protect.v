@@ -1,0 +1,219 @@
+// Link payload, CRC-64 and RS parity of every outgoing flit.
+
+`include "rgl_defs.vh"
+
+module rgl_tx_protect #(
+    parameter LANES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [`RGL_LINK_W-1:0] link_state,
+
+    // PACKER, T2
+    input  wire [`RGL_PAY_BITS-1:0] pk_flit_words,
+    input  wire [ `RGL_COUNT_W-1:0] pk_flit_count,
+    input  wire                     pk_share_valid,
+    input  wire [              3:0] pk_share,
+    input  wire                     pk_flit_done,
+    output wire [             63:0] pay_crc,
+    output wire [             47:0] pay_parity,
+
+    // REPLAY, T3
+    input wire                     rp_valid,
+    input wire                     rp_resend,
+    input wire                     rp_payload,
+    input wire [   `RGL_SEQ_W-1:0] rp_seq,
+    input wire [`RGL_PAY_BITS-1:0] rp_words,
+    input wire [ `RGL_COUNT_W-1:0] rp_count,
+    input wire [             63:0] rp_crc,
+    input wire [             47:0] rp_parity,
+    input wire [              3:0] rp_share,
+
+    // ACK AND MESSAGES, T3
+    input  wire [`RGL_SEQ_W-1:0] ack_seq,
+    input  wire                  sq_msg_valid,
+    input  wire [`RGL_MSG_W-1:0] sq_msg,
+    output wire                  sq_msg_taken,
+    input  wire                  wc_msg_valid,
+    input  wire [`RGL_MSG_W-1:0] wc_msg,
+    output wire                  wc_msg_taken,
+    input  wire                  fc_msg_valid,
+    input  wire [`RGL_MSG_W-1:0] fc_msg,
+    output wire                  fc_msg_taken,
+
+    // FLIT, T3
+    output wire [`RGL_FLIT_BITS-1:0] flit,
+    output wire                      flit_valid,
+    output wire [               3:0] share,
+    output wire                      ev_tx_flit,
+    output wire                      ev_tx_nop
+);
+
+  localparam PAY_BYTES = `RGL_PAY_BITS / 8;
+  localparam LP_BYTES = `RGL_LP_W / 8;
+  localparam TAIL_BYTES = `RGL_FEC_BYTE - `RGL_LP_BYTE;  // link payload and CRC
+  localparam END_BYTES = `RGL_FLIT_BYTES - `RGL_LP_BYTE;  // with parity
+  localparam MIN_LANES = (LANES >> 3) > 0 ? LANES >> 3 : 1;
+  localparam MIN_BEAT_BYTES = MIN_LANES * `RGL_LANE_BITS / 8;
+  localparam MAX_SHARES = `RGL_FLIT_BYTES / MIN_BEAT_BYTES;
+  localparam [31:0] SPLIT_SHARE = `RGL_LP_BYTE / MIN_BEAT_BYTES;
+  localparam [31:0] LAST_SHARE = MAX_SHARES - 1;
+  localparam [3:0] SPLIT_INDEX = SPLIT_SHARE[3:0];
+  localparam [3:0] LAST_INDEX = LAST_SHARE[3:0];
+
+  // Framing in T3 comes from the replay unit. The packer's share index is the same one a
+  // cycle earlier, and only the bound checker compares the two.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [3:0] unused_share = pk_share;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // PAYLOAD TERMS, T2
+  rgl_crc64_bytes #(
+      .BYTES(PAY_BYTES)
+  ) u_pay_crc (
+      .crc_in (`RGL_CRC_INIT),
+      .data   (pk_flit_words),
+      .crc_out(pay_crc)
+  );
+
+  rgl_rs_parity #(
+      .FIRST(0),
+      .BYTES(PAY_BYTES)
+  ) u_pay_parity (
+      .data  (pk_flit_words),
+      .parity(pay_parity)
+  );
+
+  // STAGE-3 COPY
+  reg [`RGL_PAY_BITS-1:0] words_reg;
+  reg [`RGL_COUNT_W-1:0] count_reg;
+  reg [63:0] crc_reg;
+  reg [47:0] parity_reg;
+  reg last_reg;
+
+  always @(posedge clk) begin
+    if (pk_share_valid) begin
+      words_reg  <= pk_flit_words;
+      count_reg  <= pk_flit_count;
+      crc_reg    <= pay_crc;
+      parity_reg <= pay_parity;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) last_reg <= 1'b0;
+    else last_reg <= pk_share_valid & pk_flit_done;
+  end
+
+  // SOURCE SELECT, T3
+  wire [`RGL_PAY_BITS-1:0] words = rp_resend ? rp_words : words_reg;
+  wire [`RGL_COUNT_W-1:0] count = rp_resend ? rp_count : count_reg;
+  wire [63:0] crc_term = rp_resend ? rp_crc : crc_reg;
+  wire [47:0] parity_term = rp_resend ? rp_parity : parity_reg;
+
+  // LINK PAYLOAD SHARE
+  // At one lane a beat holds 16 bytes, so the link payload starts in share 14 and ends in
+  // share 15. It is then built in share 14, and the end of the flit is held for share 15.
+  // Share 14 and 15 exist only at one lane, and the large build never runs at one lane.
+  wire split_share;
+  wire split_last;
+
+  generate
+    if (SPLIT_SHARE < LAST_SHARE) begin : g_split
+      assign split_share = rp_share == SPLIT_INDEX;
+      assign split_last  = rp_share == LAST_INDEX;
+    end else begin : g_whole
+      assign split_share = 1'b0;
+      assign split_last  = 1'b0;
+    end
+  endgenerate
+
+  wire lp_share = rp_valid & (split_share | (last_reg & ~split_last));
+
+  // MESSAGE PRIORITY
+  wire active = link_state == `RGL_LINK_ACTIVE;
+  wire sq_pick = active & sq_msg_valid;
+  wire wc_pick = active & ~sq_msg_valid & wc_msg_valid;
+  wire fc_pick = fc_msg_valid & ~(active & (sq_msg_valid | wc_msg_valid));
+
+  reg [`RGL_MSG_W-1:0] msg;
+  always @(*) begin
+    if (sq_pick) msg = sq_msg;
+    else if (wc_pick) msg = wc_msg;
+    else if (fc_pick) msg = fc_msg;
+    else msg = {`RGL_MSG_W{1'b0}};
+  end
+
+  assign sq_msg_taken = lp_share & sq_pick;
+  assign wc_msg_taken = lp_share & wc_pick;
+  assign fc_msg_taken = lp_share & fc_pick;
+
+  // LINK PAYLOAD
+  wire sequenced = active & rp_payload;
+  wire [`RGL_LP_W-1:0] lp;
+
+  assign lp[`RGL_LP_COUNT] = !active ? `RGL_COUNT_INIT : rp_payload ? count : `RGL_COUNT_NOP;
+  assign lp[`RGL_LP_SEQ]   = sequenced ? rp_seq : {`RGL_SEQ_W{1'b0}};
+  assign lp[`RGL_LP_ACK]   = active ? ack_seq : {`RGL_SEQ_W{1'b0}};
+  assign lp[`RGL_LP_MSG]   = msg;
+
+  // CRC AND PARITY COMPLETION
+  // Both codes are linear, so the payload terms are advanced by small constant trees over
+  // the link payload and the CRC bytes.
+  wire [63:0] crc;
+  wire [63:0] crc_field;  // most significant byte first
+  wire [47:0] tail_parity;
+
+  rgl_crc64_bytes #(
+      .BYTES(LP_BYTES)
+  ) u_lp_crc (
+      .crc_in (crc_term),
+      .data   (lp),
+      .crc_out(crc)
+  );
+
+  genvar b;
+  generate
+    for (b = 0; b < 8; b = b + 1) begin : g_crc_byte
+      assign crc_field[8*b+7:8*b] = crc[63-8*b:56-8*b];
+    end
+  endgenerate
+
+  wire [8*TAIL_BYTES-1:0] tail = {crc_field, lp};
+
+  rgl_rs_parity #(
+      .FIRST(`RGL_LP_BYTE),
+      .BYTES(TAIL_BYTES)
+  ) u_tail_parity (
+      .data  (tail),
+      .parity(tail_parity)
+  );
+
+  // FLIT END HOLD
+  wire [8*END_BYTES-1:0] flit_end = {parity_term ^ tail_parity, tail};
+  wire [8*END_BYTES-1:0] sent_end;
+
+  generate
+    if (SPLIT_SHARE < LAST_SHARE) begin : g_hold
+      reg [8*END_BYTES-1:0] end_hold_reg;
+
+      always @(posedge clk) begin
+        if (rp_valid & split_share) end_hold_reg <= flit_end;
+      end
+
+      assign sent_end = split_last ? end_hold_reg : flit_end;
+    end else begin : g_direct
+      assign sent_end = flit_end;
+    end
+  endgenerate
+
+  // FLIT, T3
+  assign flit = {sent_end, words};
+  assign flit_valid = rp_valid;
+  assign share = rp_share;
+
+  // EVENTS
+  assign ev_tx_flit = lp_share & sequenced;
+  assign ev_tx_nop = lp_share & active & ~rp_payload;
+
+endmodule
