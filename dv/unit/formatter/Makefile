@@ -1,0 +1,32 @@
+include ../../../tools/flow.mk
+
+FORMATTER_BUILD = $(BUILD_DIR)/formatter
+FORMATTER_LIST = dv/unit/formatter/formatter.f
+SEEDS ?= 1 2
+LANES_LIST ?= 16 4
+VERILATOR ?= verilator
+VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4
+UNPACKER_RTL = rtl/rgl_ram_1rw.v rtl/rgl_rx_parse.v rtl/rgl_rx_ring.v rtl/rgl_rx_format.v \
+  rtl/rgl_rx_unpacker.v
+
+.PHONY: test test-sim test-verilator lint
+
+test: test-sim test-verilator
+
+# Both builds, each seed also drawing the unpacker's start state.
+test-sim:
+	@st=0; \
+	$(foreach lanes,$(LANES_LIST),$(foreach seed,$(SEEDS),$(call check,formatter-x$(lanes)-sim-$(seed),$(call sim_run,formatter-x$(lanes)-sim-$(seed),$(seed),-f $(FORMATTER_LIST) --top tb -G LANES=$(lanes) $(call sim_random_start,$(seed),rgl_rx_unpacker))))) \
+	exit $$st
+
+test-verilator:
+	@st=0; \
+	$(call check,formatter-verilator-build,mkdir -p $(FORMATTER_BUILD)/verilator && cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) -f $(FORMATTER_LIST) --top-module tb -Mdir $(FORMATTER_BUILD)/verilator -o vtb) \
+	$(foreach seed,$(SEEDS),$(call check,formatter-verilator-$(seed),cd $(ROOT) && $(FORMATTER_BUILD)/verilator/vtb +verilator+seed+$(seed) && grep -q '^PASS' $(LOG_DIR)/formatter-verilator-$(seed).log)) \
+	exit $$st
+
+lint:
+	@st=0; \
+	$(foreach lanes,$(LANES_LIST),$(call check,formatter-lint-x$(lanes),cd $(ROOT) && $(VERILATOR) --lint-only -Wall -Irtl -GLANES=$(lanes) $(UNPACKER_RTL) --top-module rgl_rx_unpacker)) \
+	$(foreach lanes,$(LANES_LIST),$(call check,formatter-lint-macros-x$(lanes),cd $(ROOT) && $(VERILATOR) --lint-only -Wall -Irtl -DRGL_USE_MACROS -GLANES=$(lanes) $(UNPACKER_RTL) dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v --top-module rgl_rx_unpacker)) \
+	exit $$st

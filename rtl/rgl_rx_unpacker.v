@@ -1,0 +1,121 @@
+// Receive unpacker: prefix parse, receive ring and segment formatter.
+
+`include "rgl_defs.vh"
+
+module rgl_rx_unpacker #(
+    parameter LANES = 16
+) (
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               link_active,
+    input  wire                               link_reset,
+    input  wire                               in_valid,
+    input  wire [          `RGL_PAY_BITS-1:0] in_words,
+    input  wire [           `RGL_COUNT_W-1:0] in_count,
+    input  wire                               in_deliver,
+    output wire                               m_rx_valid,
+    input  wire                               m_rx_ready,
+    output wire [(LANES/2)*`RGL_SEG_BITS-1:0] m_rx_data,
+    output wire [              (LANES/2)-1:0] m_rx_seg_valid,
+    output wire [              (LANES/2)-1:0] m_rx_start,
+    output wire [              (LANES/2)-1:0] m_rx_end,
+    output wire [            (LANES/2)*3-1:0] m_rx_offset,
+    output wire [            (LANES/2)*3-1:0] m_rx_empty,
+    output wire [ (LANES/2)*`RGL_CLASS_W-1:0] m_rx_class,
+    output wire [   (LANES/2)*`RGL_LEN_W-1:0] m_rx_length,
+    output wire [              (LANES/2)-1:0] m_rx_abort,
+    output wire [           `RGL_POOLS*4-1:0] ret_hdr,
+    output wire [          `RGL_POOLS*12-1:0] ret_data,
+    output wire                               ev_protocol
+);
+
+  localparam SEGMENTS = LANES / 2;
+  // formatter entries: every flit word, or a beat of body words and their prefixes
+  localparam NSRC = (9 * SEGMENTS > `RGL_PAY_WORDS) ? 9 * SEGMENTS : `RGL_PAY_WORDS;
+
+  wire                        r5_valid;
+  wire [   `RGL_PAY_BITS-1:0] r5_words;
+  wire [  `RGL_PAY_WORDS-1:0] r5_skip;
+  wire [2*`RGL_PAY_WORDS-1:0] r5_tag;
+  wire                        ring_empty;
+  wire [                 7:0] ring_count;
+  wire [         NSRC*32-1:0] ring_words;
+  wire [          NSRC*2-1:0] ring_tag;
+  wire [                 7:0] ring_take;
+  wire                        ring_wr_valid;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                17:0] ring_level;
+  wire                        ring_stage_conflict;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rgl_rx_parse u_parse (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .link_active(link_active),
+      .link_reset (link_reset),
+      .in_valid   (in_valid),
+      .in_words   (in_words),
+      .in_count   (in_count),
+      .in_deliver (in_deliver),
+      .out_valid  (r5_valid),
+      .out_words  (r5_words),
+      .out_skip   (r5_skip),
+      .out_tag    (r5_tag),
+      .ev_protocol(ev_protocol)
+  );
+
+  rgl_rx_ring #(
+      .LANES(LANES),
+      .NSRC (NSRC)
+  ) u_ring (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .link_reset    (link_reset),
+      .wr_valid      (ring_wr_valid),
+      .wr_words      (r5_words),
+      .wr_skip       (r5_skip),
+      .wr_tag        (r5_tag),
+      .empty         (ring_empty),
+      .src_count     (ring_count),
+      .src_words     (ring_words),
+      .src_tag       (ring_tag),
+      .take          (ring_take),
+      .level         (ring_level),
+      .stage_conflict(ring_stage_conflict)
+  );
+
+  rgl_rx_format #(
+      .LANES(LANES),
+      .NSRC (NSRC)
+  ) u_format (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .link_active   (link_active),
+      .link_reset    (link_reset),
+      .byp_valid     (r5_valid),
+      .byp_words     (r5_words),
+      .byp_skip      (r5_skip),
+      .byp_tag       (r5_tag),
+      .ring_empty    (ring_empty),
+      .src_count     (ring_count),
+      .src_words     (ring_words),
+      .src_tag       (ring_tag),
+      .take          (ring_take),
+      .wr_valid      (ring_wr_valid),
+      .m_rx_valid    (m_rx_valid),
+      .m_rx_ready    (m_rx_ready),
+      .m_rx_data     (m_rx_data),
+      .m_rx_seg_valid(m_rx_seg_valid),
+      .m_rx_start    (m_rx_start),
+      .m_rx_end      (m_rx_end),
+      .m_rx_offset   (m_rx_offset),
+      .m_rx_empty    (m_rx_empty),
+      .m_rx_class    (m_rx_class),
+      .m_rx_length   (m_rx_length),
+      .m_rx_abort    (m_rx_abort),
+      .ret_hdr       (ret_hdr),
+      .ret_data      (ret_data)
+  );
+
+endmodule
