@@ -28,6 +28,8 @@ module rgl_flow_control_checker #(
 );
 
   localparam SEGMENTS = LANES / 2;
+  localparam FLAG_HDR = (LANES >= 16) ? `RGL_L_FLAG_HDR : `RGL_S_FLAG_HDR;
+  localparam FLAG_DATA = (LANES >= 16) ? `RGL_L_FLAG_DATA : `RGL_S_FLAG_DATA;
   localparam POOLS = `RGL_POOLS;
 
   // LINK STATE
@@ -64,10 +66,10 @@ module rgl_flow_control_checker #(
   assert property (@(posedge clk) retrain_req |=> !retrain_req);
 
   a_retrain_low_in_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !retrain_req);
+  assert property (@(posedge clk) !rst_n |=> !retrain_req);
 
   a_message_held :
-  assert property (@(posedge clk) $past(rst_n) && rst_n |-> msg_valid);
+  assert property (@(posedge clk) rst_n ##1 rst_n |-> msg_valid);
 
   // FLAGS
   a_flags_low_down :
@@ -152,7 +154,7 @@ module rgl_flow_control_checker #(
     a_flag_covered :
     assert property (@(posedge clk) disable iff (!rst_n)
         credit_ready[gc] |-> !hdr_avail[15] && !data_avail[15] &&
-        hdr_avail >= `RGL_FLAG_HDR && data_avail >= `RGL_FLAG_DATA);
+        hdr_avail >= FLAG_HDR && data_avail >= FLAG_DATA);
   end
 
 endmodule

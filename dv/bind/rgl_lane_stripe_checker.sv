@@ -26,7 +26,7 @@ module rgl_lane_stripe_checker #(
   ));
 
   a_valid_low_in_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !phy_tx_valid);
+  assert property (@(posedge clk) !rst_n |=> !phy_tx_valid);
 
   // Lanes above the width in force carry zero.
   logic [`RGL_WIDTH_W-1:0] out_width;

@@ -54,7 +54,7 @@ module rgl_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(int_status & int_enable));
 
   a_irq_low_in_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !irq);
+  assert property (@(posedge clk) !rst_n |=> !irq);
 
   a_retrain_one_cycle :
   assert property (@(posedge clk) retrain_req |=> !retrain_req);

@@ -73,7 +73,7 @@ module rgl_width_ctrl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (phy_lane_idle & used) == '0);
 
   a_lanes_awake_in_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> phy_lane_idle == '0);
+  assert property (@(posedge clk) !rst_n |=> phy_lane_idle == '0);
 
   // MESSAGES AND EVENTS
   // A message stays until taken, unless the change it belongs to is cancelled or an answer

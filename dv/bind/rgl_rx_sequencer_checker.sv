@@ -1,0 +1,129 @@
+`include "rgl_defs.vh"
+
+module rgl_rx_sequencer_checker #(
+    parameter int SLOTS = 256,
+    parameter int SLOT_W = 8
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  link_reset,
+    input logic [`RGL_SEQ_W-1:0] rp_reg,
+    input logic [`RGL_SEQ_W-1:0] rel_reg,
+    input logic [     SLOTS-1:0] slot_valid_reg,
+    input logic [`RGL_SEQ_W-1:0] slot_seq_reg  [SLOTS],
+    input logic [  `RGL_SEQ_W:0] held_reg,
+    input logic                  rd_issue,
+    input logic                  rel_r4_reg,
+    input logic                  deliver_now,
+    input logic                  hold,
+    input logic [    SLOT_W-1:0] slot,
+    input logic                  dly_valid,
+    input logic                  dly_bank,
+    input logic                  wr_park,
+    input logic                  upk_deliver,
+    input logic                  msg_valid,
+    input logic                  msg_taken,
+    input logic [ `RGL_MSG_W-1:0] msg
+);
+
+  localparam int SeqW = `RGL_SEQ_W;
+
+  // SLOTS
+  logic [SLOTS-1:0] far;
+  int unsigned count;
+
+  always_comb begin
+    count = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      far[s] = slot_valid_reg[s] && (SeqW'(slot_seq_reg[s] - rel_reg) >= SeqW'(SLOTS)
+          || slot_seq_reg[s][SLOT_W-1:0] != SLOT_W'(s));
+      count += slot_valid_reg[s];
+    end
+  end
+
+  a_slots_in_reach :
+  assert property (@(posedge clk) disable iff (!rst_n) far == '0)
+  else $error("a hold slot holds a number outside the hold distance");
+
+  a_held_count :
+  assert property (@(posedge clk) disable iff (!rst_n) held_reg == (SeqW + 1)'(count))
+  else $error("held count %0d differs from %0d valid slots", held_reg, count);
+
+  a_hold_empty_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !slot_valid_reg[slot])
+  else $error("flit held into a valid slot");
+
+  // the parked write drains every cycle, so a hold write always finds room
+  a_parked_drains :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) dly_valid && !wr_park |=> !dly_valid)
+  else $error("parked hold write did not drain");
+
+  a_read_not_parked_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue && dly_valid |-> rel_reg[0] != dly_bank)
+  else $error("release read on the bank of the parked write");
+
+  // RELEASE IN ORDER
+  // A release read of number n is delivered three cycles later, as number n.
+  logic [SeqW-1:0] rel_seq[3];
+  logic [2:0] rel_on;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset) rel_on <= '0;
+    else rel_on <= {rel_on[1:0], rd_issue};
+    rel_seq[0] <= rel_reg;
+    rel_seq[1] <= rel_seq[0];
+    rel_seq[2] <= rel_seq[1];
+  end
+
+  a_release_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) rel_on[2] |-> rel_r4_reg && upk_deliver)
+  else $error("released flit not delivered");
+
+  a_release_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) rel_on[2] |-> rp_reg == rel_seq[2])
+  else $error("released flit %0d delivered while %0d expected", rel_seq[2], rp_reg);
+
+  a_one_delivery :
+  assert property (@(posedge clk) disable iff (!rst_n) !(deliver_now && rel_r4_reg))
+  else $error("arrival and release delivered in one cycle");
+
+  a_release_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) SeqW'(rel_reg - rp_reg) <= SeqW'(3))
+  else $error("release pointer ran ahead of delivery");
+
+  // MESSAGES
+  a_msg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) msg_valid && !msg_taken |=> msg_valid && $stable(msg))
+  else $error("message changed before it was taken");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({upk_deliver, msg_valid}))
+  else $error("control output unknown");
+
+endmodule
+
+bind rgl_rx_sequencer rgl_rx_sequencer_checker #(
+    .SLOTS (SLOTS),
+    .SLOT_W(SLOT_W)
+) u_rx_sequencer_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .link_reset    (link_reset),
+    .rp_reg        (rp_reg),
+    .rel_reg       (rel_reg),
+    .slot_valid_reg(slot_valid_reg),
+    .slot_seq_reg  (slot_seq_reg),
+    .held_reg      (held_reg),
+    .rd_issue      (rd_issue),
+    .rel_r4_reg    (rel_r4_reg),
+    .deliver_now   (deliver_now),
+    .hold          (hold),
+    .slot          (slot),
+    .dly_valid     (u_hold.dly_valid_reg),
+    .dly_bank      (u_hold.dly_slot_reg[0]),
+    .wr_park       (u_hold.wr_park),
+    .upk_deliver   (upk_deliver),
+    .msg_valid     (msg_valid),
+    .msg_taken     (msg_taken),
+    .msg           (msg)
+);

@@ -1,0 +1,40 @@
+# Two-end test of flow control, width control, lane striper and registers on fixed seeds, large and small build.
+
+include ../../../tools/flow.mk
+
+CTRL_LIST = dv/unit/ctrl/ctrl.f
+CTRL_BUILD = $(BUILD_DIR)/ctrlpair
+CTRL_SEEDS ?= 1
+LANE_BUILDS ?= 16 4
+CTRL_TESTS_16 ?= init_long_delay init_lost_heard init_timeout reset_one_end credits \
+  l0p_change l0p_abandon l0p_crossing l0p_corrupt l0p_retrain
+CTRL_TESTS_4 ?= $(CTRL_TESTS_16)
+VERILATOR ?= verilator
+VERILATOR_FLAGS ?= --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -j 4
+
+ctrl_defines = +define+CTRL_LANES=$(1)
+ctrl_args = -f $(CTRL_LIST) --top tb $(call ctrl_defines,$(1)) +test=$(2) +seed=$(3) \
+  $(call sim_random_start,$(3),ctrl_end)
+
+.PHONY: test test-sim test-verilator
+
+# Both parts run even when one fails.
+test:
+	@st=0; $(MAKE) --no-print-directory test-sim || st=1; \
+	$(MAKE) --no-print-directory test-verilator || st=1; \
+	exit $$st
+
+# Both ends start from a random state drawn from the seed.
+test-sim:
+	@st=0; \
+	$(foreach lanes,$(LANE_BUILDS),$(foreach t,$(CTRL_TESTS_$(lanes)),$(foreach seed,$(CTRL_SEEDS), \
+	  $(call check,ctrl-$(t)-lanes$(lanes)-$(seed),$(call sim_run,ctrl-$(t)-lanes$(lanes)-$(seed),$(seed),$(call ctrl_args,$(lanes),$(t),$(seed))))))) \
+	exit $$st
+
+# The same testbench under Verilator, for coverage later.
+test-verilator:
+	@st=0; \
+	$(foreach lanes,$(LANE_BUILDS), \
+	  $(call check,ctrl-lanes$(lanes)-verilator-build,cd $(ROOT) && mkdir -p $(CTRL_BUILD)/verilator$(lanes) && $(VERILATOR) $(VERILATOR_FLAGS) $(call ctrl_defines,$(lanes)) -f $(CTRL_LIST) --top-module tb -Mdir $(CTRL_BUILD)/verilator$(lanes) -o vtb) \
+	  $(foreach t,$(CTRL_TESTS_$(lanes)),$(call check,ctrl-$(t)-lanes$(lanes)-verilator,cd $(ROOT) && $(CTRL_BUILD)/verilator$(lanes)/vtb +verilator+seed+1 +verilator+error+limit+1000 +test=$(t) +seed=1 && grep -q '^PASS ctrl' $(LOG_DIR)/ctrl-$(t)-lanes$(lanes)-verilator.log))) \
+	exit $$st
