@@ -292,9 +292,10 @@ starts a packet of class *c* only while the flag of class *c* is set. While
 the link is active, ``s_tx_ready`` is high only if, for every class that
 starts a packet in the presented beat, that class's flag is set. It can also
 be low while the block's own queue or replay rows are full. Once a beat is
-presented with its flags set, the flags of the classes it starts stay set
-until it is accepted, so a waiting beat never loses its credits. The only
-exception is the link leaving the active state, which clears every flag.
+presented, every flag that is set stays set, with its pool choice, until
+the beat is accepted, so a waiting beat never loses its credits. A flag that
+is clear may still rise while the beat waits. The only exception is the link
+leaving the active state, which clears every flag.
 Because each class has its own flag, posted and completion packets can always
 pass a non-posted packet that waits for credits.
 

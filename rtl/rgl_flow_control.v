@@ -401,21 +401,28 @@ module rgl_flow_control #(
     end
   end
 
-  // A presented beat that waits keeps the flags and pools it was presented with.
+  // A presented beat that waits keeps the flags that were set, with their pools. A clear
+  // flag may still rise, or a beat presented too early would wait for good.
   wire hold_flags = s_tx_valid & ~s_tx_ready;
+  wire [2:0] flag_good;
+  wire [2:0] flag_shared;
+  wire [2:0] flag_keep = {3{hold_flags}} & credit_ready_reg;
+
+  assign flag_good[0] = pool_good[`RGL_CLASS_P] | pool_good[`RGL_POOL_SHARED];
+  assign flag_shared[0] = ~pool_good[`RGL_CLASS_P];
+  assign flag_good[1] = pool_good[`RGL_CLASS_NP];
+  assign flag_shared[1] = 1'b0;
+  assign flag_good[2] = pool_good[`RGL_CLASS_CPL] | pool_good[`RGL_POOL_SHARED];
+  assign flag_shared[2] = ~pool_good[`RGL_CLASS_CPL];
 
   // Flags drop in the cycle the link leaves active, not one later.
   always @(posedge clk) begin
     if (!rst_n || (state_next != `RGL_LINK_ACTIVE)) begin
       credit_ready_reg <= 3'b000;
       credit_pool_reg  <= 3'b000;
-    end else if (!hold_flags) begin
-      credit_ready_reg[0] <= pool_good[`RGL_CLASS_P] | pool_good[`RGL_POOL_SHARED];
-      credit_pool_reg[0]  <= ~pool_good[`RGL_CLASS_P];
-      credit_ready_reg[1] <= pool_good[`RGL_CLASS_NP];
-      credit_pool_reg[1]  <= 1'b0;
-      credit_ready_reg[2] <= pool_good[`RGL_CLASS_CPL] | pool_good[`RGL_POOL_SHARED];
-      credit_pool_reg[2]  <= ~pool_good[`RGL_CLASS_CPL];
+    end else begin
+      credit_ready_reg <= flag_keep | flag_good;
+      credit_pool_reg  <= (flag_keep & credit_pool_reg) | (~flag_keep & flag_shared);
     end
   end
 

@@ -78,13 +78,13 @@ module rgl_flow_control_checker #(
   a_np_dedicated :
   assert property (@(posedge clk) disable iff (!rst_n) !credit_pool[1]);
 
-  // Flags and pool choices stay put while a presented beat waits.
-  a_flags_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_tx_valid && !s_tx_ready && link_active |=>
-      !link_active || $stable(
-      {credit_ready, credit_pool}
-  ));
+  // Set flags and their pool choices stay put while a presented beat waits.
+  for (genvar c = 0; c < 3; c++) begin : g_held
+    a_flags_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_tx_valid && !s_tx_ready && link_active && credit_ready[c] |=>
+        !link_active || (credit_ready[c] && $stable(credit_pool[c])));
+  end
 
   // SHADOW CREDITS
   // Limits from the received updates and charges taken at once from each accepted beat.
