@@ -388,8 +388,9 @@ lp bits   field
 
 A NOP flit is not sequenced and not stored for replay, but carries the
 acknowledgement and a message like any flit. An init flit carries only an
-init message, its payload region is zero, and its sequence and
-acknowledgement fields are zero and ignored. A flit with a reserved count is
+init message. Its sequence and acknowledgement fields are zero, and the
+receiver ignores them and the payload region, whose content is not
+specified. A flit with a reserved count is
 treated as a bad flit (counted in ``BAD`` and naked), so no part of it is
 used. Unused message bits are sent as zero and
 ignored on receive.

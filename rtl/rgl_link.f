@@ -9,6 +9,7 @@ rtl/rgl_replay.v
 rtl/rgl_lane_stripe.v
 rtl/rgl_width_ctrl.v
 rtl/rgl_rx_fec.v
+rtl/rgl_hold_buffer.v
 rtl/rgl_rx_sequencer.v
 rtl/rgl_rx_parse.v
 rtl/rgl_rx_ring.v

@@ -1,0 +1,625 @@
+// TRANSACTION-LEVEL REFERENCE MODEL
+// Written from the specification. Per direction d (0 is A to B, 1 is B to A)
+// it keeps the packet stream the far client must receive, the transmit word
+// queue with each word's accept cycle, and the receive sequence. From those it
+// predicts the used-word count and words of every new flit on phy_tx (the
+// placement rule), the Tx latency and the Rx latency.
+class rgl_ref_model;
+  // knobs
+  bit strict    = 1;  // no errors: no resend, no gap, no bad flit
+  bit check_fec = 1;  // CRC and parity of every transmitted flit
+  localparam int CREDIT_LAG = 12;
+
+  // TRANSMIT
+  rgl_seg_parser txp[2];
+  rgl_tx_state_e tx_state[2];
+  int tx_next_seq[2];
+  bit recovering[2];
+  bit seen_init[2];
+  bit [31:0] q_w[2][$];
+  bit q_pfx[2][$];
+  rgl_packet q_pkt[2][$];
+  int q_off[2][$];
+  longint q_acc[2][$];
+  rgl_packet exp_q[2][$];
+  int last_tx_id[2];
+
+  // flit contents by sequence number, for the receive side
+  rgl_packet fi_pkt[2][TB_SEQ_MOD];
+  int fi_off[2][TB_SEQ_MOD];
+  bit fi_body[2][TB_SEQ_MOD];
+
+  // RECEIVE
+  int rx_exp_seq[2];
+  bit rx_unsync[2];  // sequence lost track of until re-init
+  rgl_packet last_delivered[2];
+
+  // rate window
+  longint win_lo = -1;
+  longint win_hi = -1;
+
+  bit nop_hist[2][4096];  // NOP on phy_tx per instance and cycle
+
+  // CREDITS OF EACH SENDER: consumed counts and limit history per select
+  bit [15:0] cr_used[2][8];
+  longint cr_eff[2][8][$];  // cycle an update takes effect (R4)
+  bit [15:0] cr_lim[2][8][$];
+  int st_credit_updates[2];
+  longint cb_r0[2][$];  // updates that arrived while not yet seen active
+  int cb_sel[2][$];
+  bit [15:0] cb_lim[2][$];
+  int st_credit_checks[2];
+
+  // STATISTICS (per direction)
+  int st_accepted_pkts[2];
+  int st_tx_new[2];
+  int st_tx_new_since_reset[2];
+  int st_tx_nop[2];
+  int st_tx_init[2];
+  int st_tx_resend[2];
+  int st_tx_resend_since_reset[2];
+  int st_on_accept[2];
+  int st_queued[2];
+  int st_rx_arrivals[2];
+  int st_rx_good[2];
+  int st_rx_bad[2];
+  int st_rx_corrected[2];
+  int st_rx_payload[2];
+  int st_rx_payload_since_reset[2];
+  int st_rx_good_active_since_reset[2];  // good non-init flits while active
+  int st_rx_checked[2];
+  int st_rx_skipped[2];
+  int st_delivered[2];
+  int st_dropped[2];
+  int st_after_recovery[2];
+  int st_link_downs[2];
+  int st_aborts[2];
+  int st_win_arrivals[2];
+  int st_win_checked[2];
+  longint st_win_words[2];
+
+  function new();
+    rgl_flit_codec::setup();
+    for (int d = 0; d < 2; d++) begin
+      txp[d] = new($sformatf("s_tx of %s", d ? "B" : "A"), d, 0);
+      tx_state[d] = TXS_RESET;
+      last_tx_id[d] = -1;
+    end
+  endfunction
+
+  static function string inst(int i);
+    return i ? "B" : "A";
+  endfunction
+
+  // PENDING PACKETS
+  function int pending(int d, bit must_only);
+    int n;
+    n = 0;
+    for (int k = 0; k < exp_q[d].size(); k++) if (!must_only || !exp_q[d][k].droppable) n++;
+    return n;
+  endfunction
+
+  function void mark_droppable(int d);
+    for (int k = 0; k < exp_q[d].size(); k++) exp_q[d][k].droppable = 1;
+  endfunction
+
+  function void clear_queue(int d);
+    q_w[d].delete();
+    q_pfx[d].delete();
+    q_pkt[d].delete();
+    q_off[d].delete();
+    q_acc[d].delete();
+  endfunction
+
+  // instance i enters reset
+  function void instance_reset(int i);
+    clear_queue(i);
+    txp[i].reset();
+    tx_state[i] = TXS_RESET;
+    st_tx_new_since_reset[i] = 0;
+    st_tx_resend_since_reset[i] = 0;
+    st_rx_payload_since_reset[1-i] = 0;
+    st_rx_good_active_since_reset[1-i] = 0;
+    for (int d = 0; d < 2; d++) begin
+      recovering[d] = 1;
+      seen_init[d]  = 0;
+      mark_droppable(d);
+    end
+  endfunction
+
+  // the transmitter of direction d left the active state
+  function void link_down(int d);
+    st_link_downs[d]++;
+    clear_queue(d);
+    tx_state[d] = TXS_INIT;
+    for (int k = 0; k < 2; k++) mark_droppable(k);
+    rgl_report::info($sformatf("%s left the active state (init flits on phy_tx)", inst(d)));
+  endfunction
+
+  function void enter_active(int d, longint cyc);
+    tx_state[d] = TXS_ACTIVE;
+    for (int k = 0; k < 8; k++) begin
+      cr_used[d][k] = 0;
+      cr_eff[d][k].delete();
+      cr_lim[d][k].delete();
+    end
+    // The block became active a few cycles before its first non-init flit
+    // shows; updates that arrived just before are kept, which can only make
+    // the modelled limit higher.
+    foreach (cb_r0[d][k])
+    if (cb_r0[d][k] >= cyc - CREDIT_LAG) begin
+      cr_eff[d][cb_sel[d][k]].push_back(cb_r0[d][k] + 4);
+      cr_lim[d][cb_sel[d][k]].push_back(cb_lim[d][k]);
+    end
+    cb_r0[d].delete();
+    cb_sel[d].delete();
+    cb_lim[d].delete();
+    tx_next_seq[d] = 0;
+    rx_exp_seq[1-d] = 0;
+    rx_unsync[1-d] = 0;
+    last_delivered[1-d] = null;
+    if (seen_init[d]) recovering[d] = 0;
+    rgl_report::info($sformatf("%s is active (first non-init flit on phy_tx)", inst(d)));
+  endfunction
+
+  // ACCEPTED CLIENT BEAT, direction d, cycle T0
+  function void tx_beat(int d, const ref rgl_beat_t b, input longint cyc);
+    txp[d].parse(b, cyc, cyc);
+    foreach (txp[d].started_q[k]) begin
+      rgl_packet p;
+      p = txp[d].started_q[k];
+      p.droppable = recovering[d] || tx_state[d] != TXS_ACTIVE;
+      p.prev_id = last_tx_id[d];
+      p.epoch = st_link_downs[d];
+      last_tx_id[d] = p.id;
+      exp_q[d].push_back(p);
+      st_accepted_pkts[d]++;
+    end
+    if (tx_state[d] != TXS_ACTIVE) return;
+    foreach (txp[d].it_word[k]) begin
+      q_w[d].push_back(txp[d].it_word[k]);
+      q_pfx[d].push_back(txp[d].it_pfx[k]);
+      q_pkt[d].push_back(txp[d].it_pkt[k]);
+      q_off[d].push_back(txp[d].it_off[k]);
+      q_acc[d].push_back(cyc);
+    end
+  endfunction
+
+  // words available to a slot whose share cycle is t1
+  function int available(int d, longint t1);
+    int a;
+    a = 0;
+    while (a < q_w[d].size() && a <= TB_PAY_WORDS && q_acc[d][a] <= t1 - 1) a++;
+    return a;
+  endfunction
+
+  // FLIT ON phy_tx OF INSTANCE d IN CYCLE T4
+  function bit nop_run(int i, longint from, longint to);
+    for (longint c = from; c <= to; c++) if (!nop_hist[i][c%4096]) return 0;
+    return 1;
+  endfunction
+
+  function void tx_flit(int d, const ref phy_vec_t phy, input longint cyc);
+    flit_t f, g;
+    rgl_lp_t lp;
+    int a, exp_n, n, bad_words;
+    longint t1;
+    string  who;
+    f = rgl_flit_codec::destripe(phy);
+    lp = rgl_flit_codec::lp(f);
+    nop_hist[d][cyc%4096] = 0;
+    who = $sformatf("phy_tx of %s", inst(d));
+    t1 = cyc - (TB_TX_LATENCY - 1);
+
+    if (check_fec) begin
+      g = rgl_flit_codec::protect(f);
+      if (g[2047:1936] != f[2047:1936])
+        rgl_report::error($sformatf(
+                          "%s: CRC/FEC bytes 242..255 of flit (count %0d seq %0d) are %h, expected %h",
+                          who,
+                          lp.count,
+                          lp.seq,
+                          f[2047:1936],
+                          g[2047:1936]
+                          ));
+    end
+
+    if (lp.count == `RGL_COUNT_INIT) begin
+      st_tx_init[d]++;
+      if (lp.seq != 0 || lp.ack != 0)
+        rgl_report::error(
+            $sformatf("%s: init flit with sequence %0d and ack %0d (must be 0)", who, lp.seq, lp.ack
+            ));
+      if (lp.msg[`RGL_MSG_KIND] != `RGL_KIND_CTRL || lp.msg[`RGL_MSG_SUB] != `RGL_SUB_INIT)
+        rgl_report::error($sformatf(
+                          "%s: init flit carries message %h, not an init message", who, lp.msg));
+      begin
+        int nz, first;
+        nz = 0;
+        first = -1;
+        for (int w = 0; w < TB_PAY_WORDS; w++)
+        if (f[32*w+:32] != 0) begin
+          nz++;
+          if (first < 0) first = w;
+        end
+        if (nz != 0)
+          rgl_report::error($sformatf(
+                            "%s: init flit with %0d non-zero payload words, first word %0d = %h (state before: %s)",
+                            who,
+                            nz,
+                            first,
+                            f[32*first+:32],
+                            tx_state[d].name()
+                            ));
+      end
+      if (tx_state[d] == TXS_ACTIVE) link_down(d);
+      tx_state[d]  = TXS_INIT;
+      seen_init[d] = 1;
+      return;
+    end
+    if (lp.count > TB_PAY_WORDS) begin
+      rgl_report::error($sformatf("%s: reserved used-word count %0d", who, lp.count));
+      return;
+    end
+    if (tx_state[d] != TXS_ACTIVE) enter_active(d, cyc);
+
+    a = available(d, t1);
+    exp_n = (a < TB_PAY_WORDS) ? a : TB_PAY_WORDS;
+
+    // NOP
+    if (lp.count == 0) begin
+      st_tx_nop[d]++;
+      nop_hist[d][cyc%4096] = 1;
+      if (lp.seq != 0) rgl_report::error($sformatf("%s: NOP flit with sequence %0d", who, lp.seq));
+      for (int w = 0; w < TB_PAY_WORDS; w++)
+      if (f[32*w+:32] != 0) begin
+        rgl_report::error($sformatf("%s: NOP flit with non-zero word %0d", who, w));
+        break;
+      end
+      if (strict && exp_n > 0) begin
+        rgl_report::error($sformatf(
+                          "%s: NOP sent while %0d words were queued for its slot (share cycle %0d)%s",
+                          who,
+                          a,
+                          t1,
+                          late_note(
+                              d, 0, t1
+                          )
+                          ));
+      end
+      return;
+    end
+
+    // RESEND
+    if (lp.seq != tx_next_seq[d]) begin
+      st_tx_resend[d]++;
+      st_tx_resend_since_reset[d]++;
+      if (strict)
+        rgl_report::error($sformatf(
+                          "%s: payload flit with sequence %0d, the next new one is %0d",
+                          who,
+                          lp.seq,
+                          tx_next_seq[d]
+                          ));
+      return;
+    end
+
+    // NEW FLIT: placement rule
+    st_tx_new[d]++;
+    st_tx_new_since_reset[d]++;
+    if (lp.count != exp_n) begin
+      if (lp.count < exp_n)
+        rgl_report::error($sformatf(
+                          "%s: flit seq %0d holds %0d words, the placement rule gives %0d (share cycle %0d)%s",
+                          who,
+                          lp.seq,
+                          lp.count,
+                          exp_n,
+                          t1,
+                          late_note(
+                              d, lp.count, t1
+                          )
+                          ));
+      else
+        rgl_report::error($sformatf(
+                          "%s: flit seq %0d holds %0d words but only %0d were accepted by cycle %0d (Tx latency below %0d)",
+                          who,
+                          lp.seq,
+                          lp.count,
+                          exp_n,
+                          t1 - 1,
+                          TB_TX_LATENCY
+                          ));
+    end
+    n = lp.count;
+    if (n > q_w[d].size()) n = q_w[d].size();
+    bad_words = 0;
+    fi_body[d][lp.seq] = 0;
+    for (int w = 0; w < n; w++) begin
+      bit [31:0] got, want, mask;
+      got  = f[32*w+:32];
+      want = q_w[d][w];
+      mask = q_pfx[d][w] ? ~(32'h1 << `RGL_PFX_POOL) : 32'hffff_ffff;
+      if ((got & mask) != (want & mask)) begin
+        if (bad_words < 3)
+          rgl_report::error($sformatf(
+                            "%s: flit seq %0d word %0d is %h, expected %h (%s of %s)",
+                            who,
+                            lp.seq,
+                            w,
+                            got,
+                            want,
+                            q_pfx[d][w] ? "prefix" : $sformatf(
+                                "body word %0d", q_off[d][w]
+                            ),
+                            q_pkt[d][w].describe()
+                            ));
+        bad_words++;
+      end
+      if (q_pfx[d][w]) begin
+        if (got[`RGL_PFX_POOL] && q_pkt[d][w].cls == `RGL_CLASS_NP)
+          rgl_report::error($sformatf(
+                            "%s: non-posted %s uses the shared pool", who, q_pkt[d][w].describe()));
+        if (q_acc[d][w] == t1 - 1) st_on_accept[d]++;
+        else st_queued[d]++;
+        charge(d, got, q_pkt[d][w], q_acc[d][w], who);
+      end else if (!fi_body[d][lp.seq]) begin
+        fi_body[d][lp.seq] = 1;
+        fi_pkt[d][lp.seq]  = q_pkt[d][w];
+        fi_off[d][lp.seq]  = q_off[d][w];
+      end
+    end
+    for (int w = lp.count; w < TB_PAY_WORDS; w++)
+    if (f[32*w+:32] != 0) begin
+      rgl_report::error($sformatf("%s: flit seq %0d has non-zero unused word %0d", who, lp.seq, w));
+      break;
+    end
+    for (int w = 0; w < n; w++) begin
+      void'(q_w[d].pop_front());
+      void'(q_pfx[d].pop_front());
+      void'(q_pkt[d].pop_front());
+      void'(q_off[d].pop_front());
+      void'(q_acc[d].pop_front());
+    end
+    tx_next_seq[d] = (tx_next_seq[d] + 1) % TB_SEQ_MOD;
+  endfunction
+
+  function bit [15:0] limit_at(int d, int sel, longint t);
+    bit [15:0] l;
+    l = 0;
+    for (int k = 0; k < cr_eff[d][sel].size(); k++)
+    if (cr_eff[d][sel][k] <= t) l = cr_lim[d][sel][k];
+    return l;
+  endfunction
+
+  // charge of a placed prefix against the limit in force when it was accepted
+  function void charge(int d, bit [31:0] pfx, rgl_packet p, longint t0, string who);
+    int pool, sel;
+    bit [15:0] l;
+    pool = pfx[`RGL_PFX_POOL] ? 3 : int'(pfx[`RGL_PFX_CLASS]);
+    for (int data = 0; data < 2; data++) begin
+      sel = 2 * pool + data;
+      cr_used[d][sel] = cr_used[d][sel] + (data ? 16'(p.len) : 16'd1);
+      l = limit_at(d, sel, t0);
+      st_credit_checks[d]++;
+      if (16'(l - cr_used[d][sel]) >= 16'h8000)
+        rgl_report::error($sformatf(
+                          "%s: %s takes %s credit of pool %0d past its limit (consumed %0d, limit %0d when accepted)",
+                          who,
+                          p.describe(),
+                          data ? "data" : "header",
+                          pool,
+                          cr_used[d][sel],
+                          l
+                          ));
+    end
+  endfunction
+
+  // credit update carried by a good non-init flit into instance r
+  function void credit_update(int r, bit [21:0] msg, longint r0);
+    int sel;
+    if (msg[`RGL_MSG_KIND] != `RGL_KIND_CREDIT) return;
+    sel = msg[`RGL_CREDIT_SEL];
+    if (tx_state[r] != TXS_ACTIVE) begin
+      cb_r0[r].push_back(r0);
+      cb_sel[r].push_back(sel);
+      cb_lim[r].push_back(msg[`RGL_CREDIT_LIMIT]);
+      if (cb_r0[r].size() > 32) begin
+        void'(cb_r0[r].pop_front());
+        void'(cb_sel[r].pop_front());
+        void'(cb_lim[r].pop_front());
+      end
+      return;
+    end
+    while (cr_eff[r][sel].size() > 1 && cr_eff[r][sel][1] < r0 - 4000) begin
+      void'(cr_eff[r][sel].pop_front());
+      void'(cr_lim[r][sel].pop_front());
+    end
+    cr_eff[r][sel].push_back(r0 + 4);
+    cr_lim[r][sel].push_back(msg[`RGL_CREDIT_LIMIT]);
+    st_credit_updates[r]++;
+    if (cr_eff[r][sel].size() <= 2)
+      rgl_report::debug($sformatf(
+                        "%s receives credit update select %0d limit %0d (arrived %0d)",
+                        inst(
+                            r
+                        ),
+                        sel,
+                        msg[`RGL_CREDIT_LIMIT],
+                        r0
+                        ));
+  endfunction
+
+  // name the packets that the rule placed but the flit left out
+  function string late_note(int d, int from, longint t1);
+    string s;
+    s = "";
+    for (int w = from; w < q_w[d].size() && w <= TB_PAY_WORDS; w++) begin
+      if (q_acc[d][w] > t1 - 1) break;
+      if (q_pfx[d][w] && q_acc[d][w] == t1 - 1) begin
+        s = $sformatf(
+            "; %s was accepted in cycle %0d and must leave in cycle %0d",
+            q_pkt[d][w].describe(),
+            q_acc[d][w],
+            q_acc[d][w] + TB_TX_LATENCY
+        );
+        break;
+      end
+    end
+    return s;
+  endfunction
+
+  // FLIT ARRIVING ON phy_rx OF THE FAR INSTANCE IN CYCLE R0
+  function void rx_flit(int d, const ref phy_vec_t phy, input longint cyc);
+    flit_t   f;
+    rgl_lp_t lp;
+    int ncorr, r;
+    bit good;
+    r = 1 - d;
+    st_rx_arrivals[d]++;
+    f = rgl_flit_codec::destripe(phy);
+    good = rgl_flit_codec::decode(f, ncorr);
+    if (!good) begin
+      st_rx_bad[d]++;
+      if (strict)
+        rgl_report::error($sformatf("phy_rx of %s: bad flit in a run without errors", inst(r)));
+      return;
+    end
+    st_rx_good[d]++;
+    if (ncorr != 0) st_rx_corrected[d]++;
+    lp = rgl_flit_codec::lp(f);
+    if (lp.count != `RGL_COUNT_INIT && lp.count <= TB_PAY_WORDS) credit_update(r, lp.msg, cyc);
+    if (lp.count != `RGL_COUNT_INIT && lp.count <= TB_PAY_WORDS && tx_state[r] == TXS_ACTIVE)
+      st_rx_good_active_since_reset[d]++;
+    if (lp.count == 0 || lp.count > TB_PAY_WORDS) return;
+    if (tx_state[r] != TXS_ACTIVE || rx_unsync[d]) return;
+    if (lp.seq != rx_exp_seq[d]) begin
+      if (strict)
+        rgl_report::error(
+            $sformatf(
+            "phy_rx of %s: flit seq %0d arrived, expected %0d", inst(r), lp.seq, rx_exp_seq[d]));
+      // held and released flits are not followed: no Rx latency checks until re-init
+      rx_unsync[d] = 1;
+      return;
+    end
+    rx_exp_seq[d] = (rx_exp_seq[d] + 1) % TB_SEQ_MOD;
+    st_rx_payload[d]++;
+    st_rx_payload_since_reset[d]++;
+    if (cyc >= win_lo && cyc < win_hi) st_win_arrivals[d]++;
+    if (fi_body[d][lp.seq] && fi_pkt[d][lp.seq] != null) begin
+      fi_pkt[d][lp.seq].chk_off.push_back(fi_off[d][lp.seq]);
+      fi_pkt[d][lp.seq].chk_r0.push_back(cyc);
+      fi_pkt[d][lp.seq].chk_seq.push_back(lp.seq);
+    end
+  endfunction
+
+  // PACKET FROM THE SINK, direction d, in cycle cyc
+  function void rx_packet(int d, rgl_packet rp, longint cyc);
+    rgl_packet e;
+    string who;
+    who = $sformatf("m_rx of %s", inst(1 - d));
+    while (exp_q[d].size() != 0) begin
+      e = exp_q[d][0];
+      if (rp.aborted) begin
+        st_aborts[d]++;
+        void'(exp_q[d].pop_front());
+        st_dropped[d]++;
+        if (!e.droppable)
+          rgl_report::error($sformatf("%s: abort of %s, which must be delivered", who, e.describe()
+                            ));
+        return;
+      end
+      if (same(e, rp)) begin
+        void'(exp_q[d].pop_front());
+        if (e.epoch != st_link_downs[d])
+          rgl_report::error(
+              $sformatf(
+              "%s: %s was delivered after its sender left the active state", who, e.describe()));
+        st_delivered[d]++;
+        if (!e.droppable) st_after_recovery[d]++;
+        rx_latency(d, e, rp, cyc);
+        e.word_cycle = rp.word_cycle;
+        last_delivered[d] = e;
+        return;
+      end
+      if (!e.droppable) begin
+        rgl_report::error($sformatf(
+                          "%s: received class %0d, %0d words; expected %s%s",
+                          who,
+                          rp.cls,
+                          rp.len,
+                          e.describe(),
+                          first_diff(
+                              e, rp
+                          )
+                          ));
+        void'(exp_q[d].pop_front());
+        return;
+      end
+      void'(exp_q[d].pop_front());
+      st_dropped[d]++;
+    end
+    if (!rp.aborted)
+      rgl_report::error(
+          $sformatf("%s: packet (class %0d, %0d words) that was never sent", who, rp.cls, rp.len));
+  endfunction
+
+  function bit same(rgl_packet e, rgl_packet rp);
+    if (e.cls != rp.cls || e.len != rp.len || e.data.size() != rp.data.size()) return 0;
+    foreach (e.data[k]) if (e.data[k] != rp.data[k]) return 0;
+    return 1;
+  endfunction
+
+  function string first_diff(rgl_packet e, rgl_packet rp);
+    if (e.cls != rp.cls || e.len != rp.len) return "";
+    foreach (e.data[k])
+    if (k < rp.data.size() && e.data[k] != rp.data[k])
+      return $sformatf(": body word %0d is %h, expected %h", k, rp.data[k], e.data[k]);
+    return "";
+  endfunction
+
+  // Rx latency of every flit whose first body word is in this packet
+  function void rx_latency(int d, rgl_packet e, rgl_packet rp, longint now);
+    int off;
+    longint r0, t_first, t_prev;
+    bit known;
+    foreach (e.chk_off[k]) begin
+      off = e.chk_off[k];
+      r0  = e.chk_r0[k];
+      if (off >= rp.word_cycle.size()) continue;
+      t_first = rp.word_appear[off];
+      known   = 1;
+      if (off > 0) t_prev = rp.word_cycle[off-1];
+      else if (e.prev_id < 0) t_prev = -1000;
+      else if (last_delivered[d] != null && last_delivered[d].id == e.prev_id &&
+               last_delivered[d].word_cycle.size() != 0)
+        t_prev = last_delivered[d].word_cycle[last_delivered[d].word_cycle.size()-1];
+      else known = 0;
+      // delivered on arrival: every earlier body word taken before R6
+      if (known && t_prev < r0 + TB_RX_LATENCY) begin
+        if (t_first != r0 + TB_RX_LATENCY || rp.word_pos[off] != 0)
+          rgl_report::error($sformatf(
+                            "m_rx of %s: flit seq %0d arrived in cycle %0d with nothing queued; its first body word (word %0d of %s) appeared in cycle %0d at segment %0d word %0d, expected cycle %0d at segment 0 word 0",
+                            inst(
+                                1 - d
+                            ),
+                            e.chk_seq[k],
+                            r0,
+                            off,
+                            e.describe(),
+                            t_first,
+                            rp.word_pos[off] / 8,
+                            rp.word_pos[off] % 8,
+                            r0 + TB_RX_LATENCY
+                            ));
+        else begin
+          st_rx_checked[d]++;
+          if (r0 >= win_lo && r0 < win_hi) st_win_checked[d]++;
+        end
+      end else st_rx_skipped[d]++;
+    end
+    e.chk_off.delete();
+    e.chk_r0.delete();
+    e.chk_seq.delete();
+  endfunction
+endclass

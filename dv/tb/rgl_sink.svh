@@ -1,0 +1,154 @@
+// TRANSACTION-LAYER SINK
+// Takes m_rx under random backpressure, rebuilds packets through the segment
+// parser, hands them to the model and releases each non-posted packet on
+// m_rx_np_done after a random delay.
+class rgl_sink;
+  string name;
+  virtual rgl_port_if vif;
+  int dir;  // direction it receives
+  rgl_seg_parser parser;
+
+  int ready_pct = 70;
+  bit always_ready = 0;
+  int np_delay_max = 40;
+  bit check_stable = 1;
+
+  longint np_due[$];
+  longint last_np_due;
+  int np_pulses;
+  int beats;
+  longint words;
+  rgl_packet got_q[$];  // completed packets of the last sample
+
+  bit held_valid;
+  rgl_beat_t held_beat;
+  longint held_since;
+  int np_early;  // pulses given in the cycle of the last word
+  int np_same_cycle_pct = 25;
+
+  function new(string name, virtual rgl_port_if vif, int dir);
+    this.name = name;
+    this.vif = vif;
+    this.dir = dir;
+    parser = new({name, " segments"}, dir, 1);
+  endfunction
+
+  function void clear_np();
+    np_due.delete();
+    np_early = 0;
+  endfunction
+
+  // non-posted packets that the presented beat ends, from the parser's state
+  function int np_ends_in_beat();
+    int n;
+    bit open;
+    bit [1:0] cls;
+    open = parser.open;
+    cls = open ? parser.cur.cls : 2'd0;
+    n = 0;
+    for (int s = 0; s < TB_SEGS; s++) begin
+      if (vif.m_rx_seg_valid[s] !== 1'b1) break;
+      if (vif.m_rx_end[s] === 1'b1 && open) begin
+        if (cls == `RGL_CLASS_NP && vif.m_rx_abort[s] !== 1'b1) n++;
+        open = 0;
+      end
+      if (vif.m_rx_start[s] === 1'b1) begin
+        cls  = vif.m_rx_class[2*s+:2];
+        open = 1;
+        if (vif.m_rx_end[s] === 1'b1 && vif.m_rx_offset[3*s+:3] == 0) begin
+          if (cls == `RGL_CLASS_NP) n++;
+          open = 0;
+        end
+      end
+    end
+    return n;
+  endfunction
+
+  function rgl_beat_t capture();
+    rgl_beat_t b;
+    b.data = vif.m_rx_data;
+    b.seg_valid = vif.m_rx_seg_valid;
+    b.start = vif.m_rx_start;
+    b.stop = vif.m_rx_end;
+    b.offset = vif.m_rx_offset;
+    b.empty = vif.m_rx_empty;
+    b.cls = vif.m_rx_class;
+    b.length = vif.m_rx_length;
+    b.abort = vif.m_rx_abort;
+    return b;
+  endfunction
+
+  function bit unknown_ctrl();
+    return $isunknown(
+        {
+          vif.m_rx_seg_valid,
+          vif.m_rx_start,
+          vif.m_rx_end,
+          vif.m_rx_offset,
+          vif.m_rx_empty,
+          vif.m_rx_abort
+        }
+    );
+  endfunction
+
+  // values of cycle cyc
+  function void sample (longint cyc);
+    rgl_beat_t b;
+    longint due;
+    got_q.delete();
+    if (vif.rst_n !== 1'b1) begin
+      parser.reset();
+      np_due.delete();
+      held_valid = 0;
+      return;
+    end
+    if (vif.m_rx_valid !== 1'b1) begin
+      held_valid = 0;
+      return;
+    end
+    if (unknown_ctrl())
+      rgl_report::error($sformatf("%s: unknown control bits with m_rx_valid", name));
+    b = capture();
+    if (check_stable && held_valid && b != held_beat)
+      rgl_report::error($sformatf("%s: m_rx beat changed while m_rx_ready was low", name));
+    if (!held_valid) held_since = cyc;
+    if (vif.m_rx_ready !== 1'b1) begin
+      held_valid = 1;
+      held_beat  = b;
+      return;
+    end
+    held_valid = 0;
+    beats++;
+    parser.parse(b, cyc, held_since);
+    foreach (parser.done_q[k]) begin
+      got_q.push_back(parser.done_q[k]);
+      if (!parser.done_q[k].aborted) words += parser.done_q[k].len;
+      if (!parser.done_q[k].aborted && parser.done_q[k].cls == `RGL_CLASS_NP && np_early > 0)
+        np_early--;
+      else if (!parser.done_q[k].aborted && parser.done_q[k].cls == `RGL_CLASS_NP) begin
+        due = cyc + 1 + $urandom_range(np_delay_max);
+        last_np_due = (due > last_np_due) ? due : last_np_due + 1;
+        np_due.push_back(last_np_due);
+      end
+    end
+  endfunction
+
+  // drive cycle cyc
+  function void drive(longint cyc, output bit ready);
+    ready = always_ready ? 1'b1 : ($urandom_range(99) < ready_pct);
+    vif.m_rx_ready = ready;
+    if (vif.rst_n === 1'b1 && ready && vif.m_rx_valid === 1'b1 && (np_due.size() == 0 || np_due[0] > cyc) &&
+        $urandom_range(
+            99
+        ) < np_same_cycle_pct && np_ends_in_beat() != 0) begin
+      // release in the cycle the last word is taken
+      np_early++;
+      vif.m_rx_np_done = 1'b1;
+      np_pulses++;
+    end else if (np_due.size() != 0 && np_due[0] <= cyc) begin
+      void'(np_due.pop_front());
+      vif.m_rx_np_done = 1'b1;
+      np_pulses++;
+    end else vif.m_rx_np_done = 1'b0;
+  endfunction
+endclass
