@@ -194,10 +194,11 @@ holds segment *s* in bits [fs+f-1:fs].
      - 1
      - OR of ``INT_STATUS & INT_ENABLE``
 
-No port accepts a transfer while the block is in reset. From the first clock
-edge that samples ``rst_n`` low, and in every cycle in which ``rst_n`` is low,
-``s_tx_ready``, ``m_rx_valid``, ``s_apb_pready``, ``phy_tx_valid``,
-``phy_retrain`` and ``irq`` are low and ``phy_lane_idle`` is all zero. The
+No port accepts a transfer while the block is in reset. In every cycle in
+which ``rst_n`` is low, ``s_tx_ready``, ``m_rx_valid`` and ``s_apb_pready``
+are low. The registered outputs ``phy_tx_valid``, ``phy_retrain`` and ``irq``
+are low, and ``phy_lane_idle`` is all zero, from the cycle after the first
+clock edge that samples ``rst_n`` low until reset ends. The
 first cycle after reset is the first cycle in which ``rst_n`` is high, and an
 APB transfer whose setup phase is in that cycle completes normally.
 

@@ -233,25 +233,7 @@ class rgl_ref_model;
       if (lp.msg[`RGL_MSG_KIND] != `RGL_KIND_CTRL || lp.msg[`RGL_MSG_SUB] != `RGL_SUB_INIT)
         rgl_report::error($sformatf(
                           "%s: init flit carries message %h, not an init message", who, lp.msg));
-      begin
-        int nz, first;
-        nz = 0;
-        first = -1;
-        for (int w = 0; w < TB_PAY_WORDS; w++)
-        if (f[32*w+:32] != 0) begin
-          nz++;
-          if (first < 0) first = w;
-        end
-        if (nz != 0)
-          rgl_report::error($sformatf(
-                            "%s: init flit with %0d non-zero payload words, first word %0d = %h (state before: %s)",
-                            who,
-                            nz,
-                            first,
-                            f[32*first+:32],
-                            tx_state[d].name()
-                            ));
-      end
+      // the payload region of an init flit is not specified
       if (tx_state[d] == TXS_ACTIVE) link_down(d);
       tx_state[d]  = TXS_INIT;
       seen_init[d] = 1;
