@@ -29,7 +29,10 @@ module rgl_width_ctrl #(
     input wire [  `RGL_LP_W-1:0] rx_lp,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`RGL_FIDX_W-1:0] rx_flit_index,
+    // The framing keeps its own slot count; the striper's count is checked against it.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`RGL_FIDX_W-1:0] tx_flit_index,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // MESSAGES
     output wire                  msg_valid,
@@ -120,8 +123,9 @@ module rgl_width_ctrl #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`RGL_MSG_W-1:0] rx_msg = rx_lp[`RGL_LP_MSG];  // bit 10 is unused in L0p messages
   /* verilator lint_on UNUSEDSIGNAL */
-  wire rx_l0p = rx_lp_valid & rx_good & active & (rx_count <= 6'd59) &
+  wire rx_l0p_any = rx_lp_valid & rx_good & (rx_count <= 6'd59) &
       (rx_msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL) & (rx_msg[`RGL_MSG_SUB] == `RGL_SUB_L0P);
+  wire rx_l0p = rx_l0p_any & active;
   wire [2:0] rx_op = rx_msg[`RGL_L0P_OP];
   wire [`RGL_WIDTH_W-1:0] rx_code = rx_msg[`RGL_L0P_WIDTH];
   wire rx_prio = rx_msg[`RGL_L0P_PRIO];
@@ -132,6 +136,7 @@ module rgl_width_ctrl #(
   wire rx_reject = rx_l0p & (rx_op == `RGL_L0P_OP_REJECT);
   wire rx_announce = rx_l0p & (rx_op == `RGL_L0P_OP_ANNOUNCE);
   wire rx_echo = rx_l0p & (rx_op == `RGL_L0P_OP_ECHO);
+  wire rx_echo_any = rx_l0p_any & (rx_op == `RGL_L0P_OP_ECHO);
   wire rx_wake = rx_l0p & (rx_op == `RGL_L0P_OP_WAKE);
 
   // FRAMING REGISTERS
@@ -149,8 +154,8 @@ module rgl_width_ctrl #(
   reg [`RGL_WIDTH_W-1:0] target_next;
   reg prio_reg;
   reg prio_next;
-  reg [15:0] timer_reg;
-  reg [15:0] timer_next;
+  reg [16:0] timer_reg;  // one bit above the limits, for the send delay
+  reg [16:0] timer_next;
   reg [1:0] outcome_reg;
   reg [1:0] outcome_next;
   reg req_sent_reg;
@@ -206,6 +211,11 @@ module rgl_width_ctrl #(
   reg ev_rejected_reg;
   reg ev_abandoned_reg;
 
+  // LATE REPEATS
+  // Announcements of the epoch last carried out are ignored.
+  wire rx_repeat = done_valid_reg & (rx_epoch == done_epoch_reg);
+  wire rx_announce_new = rx_announce & ~rx_repeat & legal(rx_code);
+
   // FRAMING
   // Slots start only at a boundary, so a started slot always completes its shares.
   wire [4:0] last_share = (BEATS_FULL << width_reg) - 5'd1;
@@ -245,15 +255,29 @@ module rgl_width_ctrl #(
   wire target_lanes_ready = &(phy_lane_ready | ~target_mask);
   wire growing = (target_reg < width_reg);
   wire cancel = ~phy_ready | ~active | link_reset;
+  wire link_lost = phy_ready & (~active | link_reset);
   wire taken = (msg_type_reg != MT_NONE) & msg_taken;
-  wire [16:0] timer_plus = {1'b0, timer_reg} + 17'd1;
+  wire echo_unsent = pend_reg[MT_ECHO] & ~(taken & (msg_type_reg == MT_ECHO));
+  wire echo_match = (rx_epoch == epoch_reg) & (rx_index == announce_index_reg);
+  wire [16:0] timer_plus = timer_reg + 17'd1;
   wire [FW-1:0] lead = LEAD_CYCLES >> (LOG_BEATS_FULL + {30'd0, width_reg});
-  wire [FW-1:0] fresh_index = tx_flit_index + lead;
+
+  // A message taken in the next cycle rides in the flit whose T3 that is: two slots back from
+  // the framing at x16 with one beat per flit, one slot back at every other width.
+  wire [FW-1:0] slot_index_d = boundary ? next_slot_index : slot_index_reg;
+  wire [FW-1:0] carrier_back = ((BEATS_FULL << width_reg) == 5'd1) ? 10'd2 : 10'd1;
+  wire [FW-1:0] carrier_index = slot_index_d - carrier_back;
+  wire [FW-1:0] carried_index = carrier_index + lead;
   wire sw_busy = (state_reg != ST_IDLE);
+  wire late_ack = rx_ack & (state_reg == ST_IDLE) & legal(rx_code);
+  // Cycles from msg_taken to the last beat on phy_tx_data: the link payload rides in the last
+  // share at every width but x1, where two shares follow it.
+  wire x1 = ((LANES >> width_reg) == 1);
+  wire [16:0] send_delay = x1 ? 17'd2 : 17'd1;
   wire [`RGL_WIDTH_W-1:0] crossing_code = resolve(target_reg, prio_reg, rx_code, rx_prio);
-  wire [2:0] answer_op = (legal(
-      rx_code
-  ) && rx_code != width_reg) ? `RGL_L0P_OP_ACK : `RGL_L0P_OP_REJECT;
+  // A request for this end's own width is acked as well: after a link loss the two directions
+  // can differ, and the change then brings the other one into line.
+  wire [2:0] answer_op = legal(rx_code) ? `RGL_L0P_OP_ACK : `RGL_L0P_OP_REJECT;
 
   // start of a change towards target_next: wake the lanes first when it grows
   task start_change;
@@ -267,7 +291,7 @@ module rgl_width_ctrl #(
         state_next = ST_WAKE;
       end else begin
         state_next = ST_ANNOUNCE;
-        announce_index_next = fresh_index;
+        announce_index_next = carried_index;
         pend_next[MT_ANNOUNCE] = 1'b1;
       end
     end
@@ -307,23 +331,68 @@ module rgl_width_ctrl #(
       if (msg_type_reg == MT_WAKE) wake_sent_next = 1'b1;
     end
 
-    if (cancel) begin
-      // Retraining or link loss: framing restarts at full width and every change is dropped.
+    if (link_lost) begin
+      // Link loss without retraining: the framing goes on, so a switch that may have been
+      // echoed is still made at its index in both directions, or both ends would be out of
+      // step with no retraining to bring them back. Only the negotiation ends here.
+      if (state_reg == ST_REQUEST || state_reg == ST_WAKE) begin
+        outcome_next = OUT_ABANDONED;
+        ev_abandoned_next = 1'b1;
+      end
+      if (l0p_req) begin
+        outcome_next = OUT_REJECTED;
+        ev_rejected_next = 1'b1;
+      end
+      if (state_reg != ST_ANNOUNCE) state_next = ST_IDLE;
+      pend_next = 5'd0;
+      partner_wake_next = 1'b0;
+      req_sent_next = 1'b0;
+
+      // an echo that never left cannot make the partner switch
+      if (echo_unsent) begin
+        armed_next = 1'b0;
+      end else if (rx_switch) begin
+        armed_next = 1'b0;
+        done_valid_next = 1'b1;
+        done_epoch_next = arm_epoch_reg;
+      end
+
+      if (state_reg == ST_ANNOUNCE) begin
+        if (rx_echo_any && echo_match) echo_ok_next = 1'b1;
+        if (switch_now) begin
+          state_next = ST_IDLE;
+          if (own_reg) begin
+            outcome_next = OUT_DONE;
+            ev_done_next = 1'b1;
+          end
+          epoch_next = ~epoch_reg;
+        end else if (at_switch_point) begin
+          // no announcement can go out until the link is active again
+          state_next = ST_IDLE;
+          outcome_next = OUT_ABANDONED;
+          ev_abandoned_next = 1'b1;
+        end
+      end
+    end else if (cancel) begin
+      // Retraining: framing restarts at full width and every change is dropped.
       if (state_reg == ST_REQUEST || state_reg == ST_WAKE || state_reg == ST_ANNOUNCE) begin
         outcome_next = OUT_ABANDONED;
         ev_abandoned_next = 1'b1;
       end
-      if (l0p_req) ev_rejected_next = 1'b1;
+      if (l0p_req) begin
+        outcome_next = OUT_REJECTED;
+        ev_rejected_next = 1'b1;
+      end
       state_next = ST_IDLE;
       pend_next = 5'd0;
       armed_next = 1'b0;
       done_valid_next = 1'b0;
       partner_wake_next = 1'b0;
       req_sent_next = 1'b0;
-      if (!phy_ready) rx_width_next = `RGL_WIDTH_FULL;
+      rx_width_next = `RGL_WIDTH_FULL;
     end else begin
       // RECEIVER SIDE
-      if (rx_announce && !(done_valid_reg && rx_epoch == done_epoch_reg) && legal(rx_code)) begin
+      if (rx_announce_new) begin
         armed_next = 1'b1;
         arm_index_next = rx_index;
         arm_code_next = rx_code;
@@ -335,30 +404,39 @@ module rgl_width_ctrl #(
         done_valid_next = 1'b1;
         done_epoch_next = arm_epoch_reg;
       end
-      if (rx_wake || (rx_announce && rx_code == target_reg)) partner_wake_next = 1'b1;
+      // Only while waking, so that a late repeat of an earlier change cannot stand in for it.
+      if (state_reg == ST_WAKE && (rx_wake || rx_announce_new) && rx_code == target_reg) begin
+        partner_wake_next = 1'b1;
+      end
 
       // SOFTWARE REQUEST
-      if (l0p_req) begin
-        if (sw_busy || rx_req) begin
-          ev_rejected_next = 1'b1;
-        end else if (!legal(l0p_width) || l0p_width == width_reg) begin
-          ev_rejected_next = 1'b1;
-        end
+      // A request that is not taken up is counted rejected and is the last outcome; a change
+      // in progress that ends later overwrites it with its own.
+      if (l0p_req && (sw_busy || rx_req || late_ack || !legal(
+              l0p_width
+          ) || l0p_width == width_reg)) begin
+        outcome_next = OUT_REJECTED;
+        ev_rejected_next = 1'b1;
       end
 
       case (state_reg)
         ST_IDLE: begin
           if (rx_req) begin
             state_next = ST_ANSWER;
-            timer_next = 16'd0;
+            timer_next = 17'd0;
             answer_code_next = rx_code;
             answer_op_next = answer_op;
             pend_next[MT_ANSWER] = 1'b1;
+          end else if (late_ack) begin
+            // The partner has started the change after this end abandoned it: follow, so
+            // both directions end at one width. The abandon stays the outcome.
+            own_next = 1'b0;
+            start_change(rx_code);
           end else if (l0p_req && legal(l0p_width) && l0p_width != width_reg) begin
             state_next = ST_REQUEST;
             target_next = l0p_width;
             prio_next = l0p_prio;
-            timer_next = 16'd0;
+            timer_next = 17'd0;
             req_sent_next = 1'b0;
             partner_wake_next = 1'b0;
             pend_next[MT_REQUEST] = 1'b1;
@@ -366,9 +444,10 @@ module rgl_width_ctrl #(
         end
 
         ST_REQUEST: begin
-          // The abandon count starts in the cycle the request is sent, one after it is taken.
-          if (taken && msg_type_reg == MT_REQUEST) timer_next = 16'd0;
-          else if (req_sent_reg) timer_next = timer_plus[15:0];
+          // The count runs from the taken cycle, so the event register rises in the cycle
+          // the request was sent plus abandon_limit.
+          if (taken && msg_type_reg == MT_REQUEST) timer_next = 17'd1;
+          else if (req_sent_reg) timer_next = timer_plus;
           if (rx_ack) begin
             own_next = 1'b1;
             start_change(target_reg);
@@ -391,11 +470,11 @@ module rgl_width_ctrl #(
             ev_rejected_next = 1'b1;
             pend_next[MT_REQUEST] = 1'b0;
             state_next = ST_ANSWER;
-            timer_next = 16'd0;
+            timer_next = 17'd0;
             answer_code_next = rx_code;
             answer_op_next = answer_op;
             pend_next[MT_ANSWER] = 1'b1;
-          end else if (req_sent_reg && ({1'b0, timer_reg} >= {1'b0, abandon_limit})) begin
+          end else if (req_sent_reg && (timer_plus >= {1'b0, abandon_limit} + send_delay)) begin
             state_next = ST_IDLE;
             outcome_next = OUT_ABANDONED;
             ev_abandoned_next = 1'b1;
@@ -403,7 +482,7 @@ module rgl_width_ctrl #(
         end
 
         ST_ANSWER: begin
-          timer_next = timer_plus[15:0];
+          timer_next = timer_plus;
           if (taken && msg_type_reg == MT_ANSWER) begin
             if (answer_op_reg == `RGL_L0P_OP_ACK) begin
               own_next = 1'b0;
@@ -411,8 +490,8 @@ module rgl_width_ctrl #(
             end else begin
               state_next = ST_IDLE;
             end
-          end else if (timer_plus + 17'd1 >= {1'b0, ack_limit}) begin
-            // Taken later, the answer would be sent after the partner's limit, so it is dropped.
+          end else if (timer_plus + send_delay >= {1'b0, ack_limit}) begin
+            // Taken later, the answer would be sent after the limit, so it is dropped.
             state_next = ST_IDLE;
             pend_next[MT_ANSWER] = 1'b0;
           end
@@ -425,14 +504,14 @@ module rgl_width_ctrl #(
           end
           if (wake_sent_reg && partner_wake_reg) begin
             state_next = ST_ANNOUNCE;
-            announce_index_next = fresh_index;
+            announce_index_next = carried_index;
             echo_ok_next = 1'b0;
             pend_next[MT_ANNOUNCE] = 1'b1;
           end
         end
 
         default: begin
-          if (rx_echo && rx_epoch == epoch_reg && rx_index == announce_index_reg) begin
+          if (rx_echo && echo_match) begin
             echo_ok_next = 1'b1;
           end
           if (switch_now) begin
@@ -446,12 +525,18 @@ module rgl_width_ctrl #(
             pend_next[MT_ANNOUNCE] = 1'b0;
           end else if (at_switch_point) begin
             // No echo before the index: announce a later one.
-            announce_index_next = fresh_index;
+            announce_index_next = carried_index;
             echo_ok_next = 1'b0;
             pend_next[MT_ANNOUNCE] = 1'b1;
           end
         end
       endcase
+
+      // Until the announcement is taken its index follows the flit that would carry it, so
+      // the index sent is always the carrying flit's own plus the lead.
+      if (state_next == ST_ANNOUNCE && pend_next[MT_ANNOUNCE]) begin
+        announce_index_next = carried_index;
+      end
     end
   end
 
@@ -503,7 +588,7 @@ module rgl_width_ctrl #(
       state_reg <= ST_IDLE;
       target_reg <= `RGL_WIDTH_FULL;
       prio_reg <= 1'b0;
-      timer_reg <= 16'd0;
+      timer_reg <= 17'd0;
       outcome_reg <= OUT_NONE;
       req_sent_reg <= 1'b0;
       answer_op_reg <= `RGL_L0P_OP_REJECT;
@@ -563,27 +648,69 @@ module rgl_width_ctrl #(
   // RECEIVE SWITCH
   // The striper applies the width two flits after the one it is showing, so the switch is
   // raised while the flit two before the armed index is on its output.
-  assign rx_switch = armed_reg & ~cancel & (rx_flit_index == arm_index_reg - {{(FW - 2) {1'b0}}, 2'd2});
+  assign rx_switch = armed_reg & phy_ready & (rx_flit_index == arm_index_reg - {{(FW - 2) {1'b0}}, 2'd2});
 
   // LANE POWER
-  // Lanes used by either direction, or being woken for growth, stay powered.
+  // Lanes used by either direction, or being woken for growth, stay powered. A flit's beats
+  // leave three cycles after its shares, so the transmit width of T2 to T4 counts as well.
+  reg [`RGL_WIDTH_W-1:0] tx_width_t2_reg;
+  reg [`RGL_WIDTH_W-1:0] tx_width_t3_reg;
+  reg [`RGL_WIDTH_W-1:0] tx_width_t4_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_width_t2_reg <= `RGL_WIDTH_FULL;
+      tx_width_t3_reg <= `RGL_WIDTH_FULL;
+      tx_width_t4_reg <= `RGL_WIDTH_FULL;
+    end else begin
+      tx_width_t2_reg <= width_reg;
+      tx_width_t3_reg <= tx_width_t2_reg;
+      tx_width_t4_reg <= tx_width_t3_reg;
+    end
+  end
+
+  // The receive width is in force once the last flit before the armed index has arrived; until
+  // then both the old and the new width count.
+  reg rx_moving_reg;
+  reg [`RGL_WIDTH_W-1:0] rx_moving_code_reg;
+  reg [FW-1:0] rx_moving_index_reg;
   reg [`RGL_WIDTH_W-1:0] rx_in_force_reg;
+  wire rx_moved = rx_moving_reg & (rx_flit_index == rx_moving_index_reg - {{(FW - 1) {1'b0}}, 1'b1});
+
   always @(posedge clk) begin
     if (!rst_n || !phy_ready) begin
+      rx_moving_reg <= 1'b0;
+      rx_moving_code_reg <= `RGL_WIDTH_FULL;
+      rx_moving_index_reg <= {FW{1'b0}};
       rx_in_force_reg <= `RGL_WIDTH_FULL;
     end else if (rx_switch) begin
-      rx_in_force_reg <= arm_code_reg;
+      rx_moving_reg <= 1'b1;
+      rx_moving_code_reg <= arm_code_reg;
+      rx_moving_index_reg <= arm_index_reg;
+    end else if (rx_moved) begin
+      rx_moving_reg   <= 1'b0;
+      rx_in_force_reg <= rx_moving_code_reg;
     end
   end
 
   wire waking = ((state_reg == ST_WAKE) || (state_reg == ST_ANNOUNCE)) & growing;
-  wire [LANES-1:0] lanes_used = lane_mask(
+  wire [LANES-1:0] tx_lanes = lane_mask(
       width_reg
   ) | lane_mask(
+      tx_width_t2_reg
+  ) | lane_mask(
+      tx_width_t3_reg
+  ) | lane_mask(
+      tx_width_t4_reg
+  );
+  wire [LANES-1:0] rx_lanes = lane_mask(
       rx_in_force_reg
-  ) | (armed_reg ? lane_mask(
+  ) | (rx_moving_reg ? lane_mask(
+      rx_moving_code_reg
+  ) : {LANES{1'b0}}) | (armed_reg ? lane_mask(
       arm_code_reg
-  ) : {LANES{1'b0}}) | (waking ? target_mask : {LANES{1'b0}});
+  ) : {LANES{1'b0}});
+  wire [LANES-1:0] lanes_used = tx_lanes | rx_lanes | (waking ? target_mask : {LANES{1'b0}});
 
   // OUTPUTS
   assign phy_lane_idle = ~lanes_used;

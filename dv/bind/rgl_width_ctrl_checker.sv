@@ -12,7 +12,11 @@ module rgl_width_ctrl_checker #(
     input logic                    phy_ready,
     input logic [       LANES-1:0] phy_lane_idle,
     input logic                    msg_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [  `RGL_MSG_W-1:0] msg,              // the epoch bit is not checked here
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                    msg_taken,
+    input logic [ `RGL_FIDX_W-1:0] tx_flit_index,
     input logic                    tx_run,
     input logic                    tx_slot_start,
     input logic                    tx_slot_end,
@@ -72,6 +76,23 @@ module rgl_width_ctrl_checker #(
   a_used_lanes_awake :
   assert property (@(posedge clk) disable iff (!rst_n) (phy_lane_idle & used) == '0);
 
+  // A beat reaches phy_tx_data three cycles after its share, so its lanes stay awake until then.
+  logic [`RGL_WIDTH_W-1:0] width_d1, width_d2, width_d3;
+  logic [2:0] run_d;
+  always_ff @(posedge clk) begin
+    width_d1 <= tx_width;
+    width_d2 <= width_d1;
+    width_d3 <= width_d2;
+    run_d <= rst_n ? {run_d[1:0], 1'b1} : 3'b000;
+  end
+  wire [LANES-1:0] beat_lanes = ({LANES{1'b1}} >> (LANES - (LANES >> width_d1))) |
+      ({LANES{1'b1}} >> (LANES - (LANES >> width_d2))) |
+      ({LANES{1'b1}} >> (LANES - (LANES >> width_d3)));
+
+  a_beat_lanes_awake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_d == 3'b111 |-> (phy_lane_idle & beat_lanes) == '0);
+
   a_lanes_awake_in_reset :
   assert property (@(posedge clk) !rst_n |=> phy_lane_idle == '0);
 
@@ -83,12 +104,30 @@ module rgl_width_ctrl_checker #(
       msg_valid && !msg_taken && phy_ready && link_state == `RGL_LINK_ACTIVE && !link_reset &&
       l0p_state != 3'd2 |=> msg_valid);
 
+  // The announced index leads the flit that carries it by 256 cycles of flits at the width in
+  // force; that flit's index is the striper's count in the cycle the message is taken.
+  wire [`RGL_FIDX_W-1:0] lead = `RGL_FIDX_W'(256 / beats);
+  a_announce_lead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid && msg_taken && msg[`RGL_L0P_OP] == `RGL_L0P_OP_ANNOUNCE |->
+      msg[`RGL_L0P_INDEX] == `RGL_FIDX_W'(tx_flit_index + lead));
+
+  a_message_l0p :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid |-> msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && msg[`RGL_MSG_SUB] == `RGL_SUB_L0P &&
+      !msg[10] && (LANES >> msg[`RGL_L0P_WIDTH]) >= 1 &&
+      (msg[`RGL_L0P_OP] == `RGL_L0P_OP_REQ || !msg[`RGL_L0P_PRIO]));
+
   a_events_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(ev_l0p_done && ev_l0p_abandoned));
 
+  // A link loss without retraining leaves only an announced switch running.
   a_idle_without_link :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_state != `RGL_LINK_ACTIVE |=> l0p_state == 3'd0);
+      link_state != `RGL_LINK_ACTIVE |=> l0p_state == 3'd0 || l0p_state == 3'd4);
+
+  a_idle_without_phy :
+  assert property (@(posedge clk) disable iff (!rst_n) !phy_ready |=> l0p_state == 3'd0);
 
 endmodule
 
@@ -102,7 +141,9 @@ bind rgl_width_ctrl rgl_width_ctrl_checker #(
     .phy_ready       (phy_ready),
     .phy_lane_idle   (phy_lane_idle),
     .msg_valid       (msg_valid),
+    .msg             (msg),
     .msg_taken       (msg_taken),
+    .tx_flit_index   (tx_flit_index),
     .tx_run          (tx_run),
     .tx_slot_start   (tx_slot_start),
     .tx_slot_end     (tx_slot_end),
