@@ -943,10 +943,18 @@ op         name          meaning                                      fields
 =========  ============  ===========================================  =========
 
 * Software requests a change by writing ``L0P_REQUEST`` with go set. The
-  partner answers with an ack or a reject within ``L0P_ACK_LIMIT`` cycles of
-  receiving the request. The requester abandons the change if no answer has
-  arrived ``L0P_ABANDON_LIMIT`` cycles after it sent the request, and counts
-  ``L0P_ABANDONED``.
+  partner's answer timer starts in R4 of the request, and its ack or reject
+  is sent (the last beat of its flit on ``phy_tx_data``) no later than start
+  + ``L0P_ACK_LIMIT``. An answer that cannot be sent by then is not sent.
+* The abandon timer starts in the cycle the block's own request is sent. If
+  no ack or reject has taken effect before start + ``L0P_ABANDON_LIMIT``, the
+  request is abandoned in that cycle and ``L0P_ABANDONED`` counts it. A reject
+  that takes effect in that cycle or later is ignored. An ack that does so
+  makes the block follow the partner's change, and the abandon remains the
+  outcome.
+* A locally rejected request (the width in force, code 3 on the small build,
+  a request while one is in progress or while the link is not active) is
+  counted in ``L0P_REJECTED`` and sets the last outcome to rejected.
 * Crossing requests (each end receives the other's request while its own is
   waiting for an answer) resolve to the higher width, unless only the lower
   request carries the priority flag. With both flags set the higher width
@@ -954,21 +962,32 @@ op         name          meaning                                      fields
   changes to the winning width, the end whose request won counts it done, and
   the other end counts its own request rejected.
 * After the ack, each transmitter announces the flit index at which it
-  switches, with a lead longer than a round trip and the change's epoch bit.
+  switches, with the change's epoch bit. The announced index is the index of
+  the flit that carries the announcement plus 256/B, where B is the number of
+  beats per flit at the width in force, so the lead is 256 cycles at every
+  width, longer than the 175-cycle round trip.
   The flit index is the count of flits sent since framing last restarted,
   modulo 1,024, and the flit with that index is the first at the new width.
   The partner's receiver arms for the index and echoes it. The transmitter
   switches only if the echo has arrived before the index, and otherwise
-  announces a new index. Announcements and echoes of an epoch already carried
-  out are ignored.
+  announces a new index. An announcement whose epoch equals that of the last
+  change the receiver carried out since framing restarted is ignored. It is
+  not armed or echoed, and does not count as the partner's wake-ready.
 * To grow, the block first wakes the lanes (clears their ``phy_lane_idle``),
   waits for their ``phy_lane_ready``, sends wake-ready, and announces only
   after wake-ready has been both sent and received. After a shrink the unused
   lanes are reported on ``phy_lane_idle``.
 * Traffic flows at the old width until the switch. Each change from x16 to x8
   and back under saturating traffic costs at most two idle flit slots.
-* If every echo is lost the ends disagree, the resulting bad flits end in
+* If the echo is lost the ends disagree, the resulting bad flits end in
   retraining, and retraining restarts both ends at full width.
+* A fall of ``phy_link_up``, or any other exit from active while ``phy_ready``
+  stays high, keeps the framing. A request or wake in progress is abandoned.
+  A switch already announced is made at its index if its echo arrives first,
+  counted done if it was the block's own request, and otherwise abandoned at
+  the index. Echoes are acted on in every link state, announcements only
+  while active. The two directions may then differ until the next change,
+  and a request for the partner's own width is acked.
 
 
 Timers
@@ -979,7 +998,10 @@ cycle in which it acts, from these reference points. A received message
 takes effect in R4, 4 cycles after the last beat of the good flit that
 carries it is on ``phy_rx_data``. A message is sent in the cycle in which the
 last beat of its flit is on ``phy_tx_data``. A slot's first share cycle is 3
-cycles (large) or 6 cycles (small) before its first beat leaves.
+cycles (large) or 6 cycles (small) before its first beat leaves. A timer
+that acts in cycle *t* shows its effect on ``STATUS`` and ``L0P_STATUS`` in
+that cycle, and the counters and ``INT_STATUS`` bits it sets read their new
+value from *t* + 1.
 
 .. list-table::
    :header-rows: 1
@@ -1004,8 +1026,9 @@ cycles (large) or 6 cycles (small) before its first beat leaves.
        more flits have been sent
    * - init time-out
      - R4 of the flit with which the link enters active
-     - the link goes down in start + ``INIT_TIMEOUT`` if no good non-init
-       flit has taken effect by then
+     - the link goes down in start + ``INIT_TIMEOUT`` + 1 if no good
+       non-init flit has taken effect by start + ``INIT_TIMEOUT``, so such a
+       flit in that last cycle still wins
    * - L0p answer
      - R4 of a partner's request
      - the ack or reject is sent no later than start + ``L0P_ACK_LIMIT``
