@@ -2,30 +2,34 @@
 
 module rgl_replay_checker #(
     parameter int LANES = 16,
-    parameter int ROWS = 256,
+    parameter int ROWS  = 256,
     parameter int ROW_W = 8
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       link_reset,
-    input logic [   `RGL_SEQ_W-1:0]   next_reg,
-    input logic [   `RGL_SEQ_W-1:0]   base_reg,
-    input logic [         ROWS-1:0]   row_valid_reg,
-    input logic [         ROWS-1:0]   free_mask,
-    input logic [              1:0]   side_valid_reg,
-    input logic [   `RGL_SEQ_W-1:0]   side_seq_reg  [2],
-    input logic [   `RGL_SEQ_W-1:0]   row_seq_reg   [ROWS],
-    input logic                       decide,
-    input logic                       sel_copy,
-    input logic [   `RGL_SEQ_W-1:0]   queue_head_seq,
-    input logic                       t2_write,
-    input logic [              4:0]   queue_count_reg,
-    input logic                       out_valid,
-    input logic                       out_resend,
-    input logic                       out_payload,
-    input logic [   `RGL_SEQ_W-1:0]   out_seq,
-    input logic                       slot_new,
-    input logic                       row_free
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   link_reset,
+    input logic [ `RGL_SEQ_W-1:0] next_reg,
+    input logic [ `RGL_SEQ_W-1:0] base_reg,
+    input logic [       ROWS-1:0] row_valid_reg,
+    input logic [       ROWS-1:0] free_mask,
+    input logic [            1:0] side_valid_reg,
+    input logic [ `RGL_SEQ_W-1:0] side_seq_reg   [   2],
+    input logic [ `RGL_SEQ_W-1:0] row_seq_reg    [ROWS],
+    input logic                   decide,
+    input logic                   sel_copy,
+    input logic [ `RGL_SEQ_W-1:0] queue_head_seq,
+    input logic                   t2_write,
+    input logic [            4:0] queue_count_reg,
+    input logic                   out_valid,
+    input logic                   out_resend,
+    input logic                   out_payload,
+    input logic [ `RGL_SEQ_W-1:0] out_seq,
+    input logic                   slot_new,
+    input logic                   row_free,
+    input logic [`RGL_LINK_W-1:0] link_state,
+    input logic                   rx_lp_valid,
+    input logic                   rx_good,
+    input logic [  `RGL_LP_W-1:0] rx_lp
 );
 
   localparam int SeqW = `RGL_SEQ_W;
@@ -57,9 +61,32 @@ module rgl_replay_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) outside == '0)
   else $error("a valid row holds a flit outside the unacknowledged span");
 
+  // coverage by the received link payload, worked out here from its fields
+  wire lp_use = rx_lp_valid && rx_good && link_state == `RGL_LINK_ACTIVE &&
+      rx_lp[`RGL_LP_COUNT] != `RGL_COUNT_INIT;
+  wire [SeqW-1:0] ack_dist = SeqW'(rx_lp[`RGL_LP_ACK] - base_reg);
+  wire [`RGL_MSG_W-1:0] lp_msg = rx_lp[`RGL_LP_MSG];
+  wire held = lp_use && lp_msg[`RGL_MSG_KIND] == `RGL_KIND_HELD;
+  wire [SeqW-1:0] low_dist = SeqW'(lp_msg[`RGL_HELD_MISSING] - base_reg);
+  wire [SeqW-1:0] high_dist = SeqW'(lp_msg[`RGL_HELD_HIGH] - base_reg);
+  logic [ROWS-1:0] covered;
+
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      automatic logic [SeqW-1:0] d = SeqW'(row_seq_reg[r] - base_reg);
+      covered[r] = (lp_use && ack_dist <= span && d < ack_dist)
+          || (held && high_dist < span && d > low_dist && d <= high_dist);
+    end
+  end
+
   a_row_freed_by_ack :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      ($past(row_valid_reg) & ~row_valid_reg & ~$past(free_mask | copy_mask)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) !$past(
+      link_reset
+  ) |-> ($past(
+      row_valid_reg
+  ) & ~row_valid_reg & ~$past(
+      covered | copy_mask
+  )) == '0)
   else $error("a row was freed without an acknowledgement covering it");
 
   a_free_only_valid :
@@ -132,5 +159,9 @@ bind rgl_replay rgl_replay_checker #(
     .out_payload    (out_payload),
     .out_seq        (out_seq),
     .slot_new       (slot_new),
-    .row_free       (row_free)
+    .row_free       (row_free),
+    .link_state     (link_state),
+    .rx_lp_valid    (rx_lp_valid),
+    .rx_good        (rx_good),
+    .rx_lp          (rx_lp)
 );

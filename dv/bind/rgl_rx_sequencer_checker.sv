@@ -1,7 +1,7 @@
 `include "rgl_defs.vh"
 
 module rgl_rx_sequencer_checker #(
-    parameter int SLOTS = 256,
+    parameter int SLOTS  = 256,
     parameter int SLOT_W = 8
 ) (
     input logic                  clk,
@@ -23,7 +23,7 @@ module rgl_rx_sequencer_checker #(
     input logic                  upk_deliver,
     input logic                  msg_valid,
     input logic                  msg_taken,
-    input logic [ `RGL_MSG_W-1:0] msg
+    input logic [`RGL_MSG_W-1:0] msg
 );
 
   localparam int SeqW = `RGL_SEQ_W;
@@ -93,7 +93,9 @@ module rgl_rx_sequencer_checker #(
 
   // MESSAGES
   a_msg_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) msg_valid && !msg_taken |=> msg_valid && $stable(msg))
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) msg_valid && !msg_taken |=> msg_valid && $stable(
+      msg
+  ))
   else $error("message changed before it was taken");
 
   a_known :

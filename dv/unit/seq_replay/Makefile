@@ -1,0 +1,38 @@
+# Unit test of the replay unit and the receive sequencer, back to back over
+# lossy channels, on fixed seeds.
+
+include ../../../tools/flow.mk
+
+SEQ_BUILD = $(BUILD_DIR)/replay/unit
+SEQ_LIST = dv/unit/seq_replay/seq_replay.f
+SEEDS ?= 1 2 3
+PHASE_LEN ?= 2000
+VERILATOR ?= verilator
+VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4
+
+seq_args = -f $(SEQ_LIST) --top tb +phase_len=$(PHASE_LEN)
+
+.PHONY: test test-sim test-verilator lint
+
+test: test-sim test-verilator
+
+# Each seed runs once from reset values and once from a random register state.
+test-sim:
+	@st=0; \
+	$(foreach seed,$(SEEDS), \
+	  $(call check,seq_replay-sim-$(seed),$(call sim_run,seq_replay-sim-$(seed),$(seed),$(seq_args))) \
+	  $(call check,seq_replay-random-replay-$(seed),$(call sim_run,seq_replay-random-replay-$(seed),$(seed),$(seq_args) $(call sim_random_start,$(seed),rgl_replay))) \
+	  $(call check,seq_replay-random-sequencer-$(seed),$(call sim_run,seq_replay-random-sequencer-$(seed),$(seed),$(seq_args) $(call sim_random_start,$(seed),rgl_rx_sequencer)))) \
+	exit $$st
+
+test-verilator:
+	@st=0; \
+	$(call check,seq_replay-verilator-build,cd $(ROOT) && mkdir -p $(SEQ_BUILD) && $(VERILATOR) $(VERILATOR_FLAGS) -f $(SEQ_LIST) --top-module tb -Mdir $(SEQ_BUILD)/verilator -o vtb) \
+	$(foreach seed,$(SEEDS),$(call check,seq_replay-verilator-$(seed),cd $(ROOT) && $(SEQ_BUILD)/verilator/vtb +verilator+seed+$(seed) +phase_len=$(PHASE_LEN) && grep -q '^PASS' $(LOG_DIR)/seq_replay-verilator-$(seed).log)) \
+	exit $$st
+
+lint:
+	@st=0; \
+	$(foreach lanes,16 4,$(call check,replay-lint-lanes$(lanes),cd $(ROOT) && $(VERILATOR) --lint-only -Wall -Irtl rtl/rgl_replay.v rtl/rgl_ram_1rw.v --top-module rgl_replay -GLANES=$(lanes)) \
+	  $(call check,sequencer-lint-lanes$(lanes),cd $(ROOT) && $(VERILATOR) --lint-only -Wall -Irtl rtl/rgl_rx_sequencer.v rtl/rgl_hold_buffer.v rtl/rgl_ram_1rw.v --top-module rgl_rx_sequencer -GLANES=$(lanes))) \
+	exit $$st

@@ -1,0 +1,398 @@
+// Unit test of the replay unit and the receive sequencer, back to back over
+// lossy channels.
+
+`timescale 1ns / 1ps
+
+`ifndef SEQ_LANES
+`define SEQ_LANES 16
+`endif
+
+module tb;
+  import seq_replay_pkg::*;
+  `include "rgl_defs.vh"
+
+  localparam int LANES = `SEQ_LANES;
+  localparam int ROUND = 24;  // channel delay each way
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic rst_n;
+  logic [8:0] hold_room;
+  logic [7:0] replay_limit;
+  logic [`RGL_LINK_W-1:0] link_state;
+  logic link_reset;
+  logic phy_ready;
+
+  // SENDER SIDE
+  logic slot_new;
+  logic row_free;
+  logic [`RGL_PAY_BITS-1:0] pk_words;
+  logic [`RGL_COUNT_W-1:0] pk_count;
+  logic pk_valid;
+  logic [63:0] pk_crc;
+  logic [47:0] pk_parity;
+  logic a_lp_valid;
+  logic a_good;
+  logic [`RGL_LP_W-1:0] a_lp;
+  logic out_valid;
+  logic out_resend;
+  logic out_payload;
+  logic [`RGL_SEQ_W-1:0] out_seq;
+  logic [`RGL_PAY_BITS-1:0] out_words;
+  logic [`RGL_COUNT_W-1:0] out_count;
+  logic [63:0] out_crc;
+  logic [47:0] out_parity;
+  logic [3:0] out_share;
+  logic retrain_req;
+  logic [5:0] a_events;
+
+  // RECEIVER SIDE
+  logic [`RGL_PAY_BITS-1:0] fe_words;
+  logic [`RGL_COUNT_W-1:0] fe_count;
+  logic fe_valid;
+  logic fe_lp_valid;
+  logic fe_good;
+  logic [`RGL_LP_W-1:0] fe_lp;
+  logic upk_valid;
+  logic [`RGL_PAY_BITS-1:0] upk_words;
+  logic [`RGL_COUNT_W-1:0] upk_count;
+  logic upk_deliver;
+  logic [`RGL_SEQ_W-1:0] b_ack;
+  logic b_msg_valid;
+  logic [`RGL_MSG_W-1:0] b_msg;
+  logic b_msg_taken;
+  logic [4:0] b_events;
+
+  rgl_replay #(
+      .LANES(LANES)
+  ) u_replay (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .link_state     (link_state),
+      .link_reset     (link_reset),
+      .phy_ready      (phy_ready),
+      .replay_timer   (16'd160),
+      .replay_limit   (replay_limit),
+      .tx_run         (1'b1),
+      .tx_slot_start  (1'b1),
+      .tx_slot_end    (1'b1),
+      .tx_share       (4'd0),
+      .slot_new       (slot_new),
+      .row_free       (row_free),
+      .pk_flit_words  (pk_words),
+      .pk_flit_count  (pk_count),
+      .pk_share_valid (pk_valid),
+      .pk_share       (4'd0),
+      .pk_flit_done   (pk_valid),
+      .pay_crc        (pk_crc),
+      .pay_parity     (pk_parity),
+      .rx_lp_valid    (a_lp_valid),
+      .rx_good        (a_good),
+      .rx_lp          (a_lp),
+      .out_valid      (out_valid),
+      .out_resend     (out_resend),
+      .out_payload    (out_payload),
+      .out_seq        (out_seq),
+      .out_words      (out_words),
+      .out_count      (out_count),
+      .out_crc        (out_crc),
+      .out_parity     (out_parity),
+      .out_share      (out_share),
+      .retrain_req    (retrain_req),
+      .ev_sel_resend  (a_events[0]),
+      .ev_gbn_resend  (a_events[1]),
+      .ev_nak_received(a_events[2]),
+      .ev_nak_ignored (a_events[3]),
+      .ev_timer_expiry(a_events[4]),
+      .ev_retrain     (a_events[5])
+  );
+
+  rgl_rx_sequencer #(
+      .LANES(LANES)
+  ) u_sequencer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_state   (link_state),
+      .link_reset   (link_reset),
+      .hold_room    (hold_room),
+      .nak_retry    (16'd120),
+      .held_repeat  (8'd8),
+      .fe_flit_words(fe_words),
+      .fe_flit_count(fe_count),
+      .fe_flit_valid(fe_valid),
+      .fe_lp_valid  (fe_lp_valid),
+      .fe_good      (fe_good),
+      .fe_lp        (fe_lp),
+      .upk_valid    (upk_valid),
+      .upk_words    (upk_words),
+      .upk_count    (upk_count),
+      .upk_deliver  (upk_deliver),
+      .ack_seq      (b_ack),
+      .msg_valid    (b_msg_valid),
+      .msg          (b_msg),
+      .msg_taken    (b_msg_taken),
+      .ev_duplicate (b_events[0]),
+      .ev_held      (b_events[1]),
+      .ev_nak_sent  (b_events[2]),
+      .ev_gbn_nak   (b_events[3]),
+      .ev_rx_flit   (b_events[4])
+  );
+
+  channel_c fwd;
+  channel_c rev;
+  scoreboard_c board;
+  longint unsigned now;
+  int unsigned phase_len;
+  bit traffic;
+  int unsigned counts[11];
+
+  // PACKER MODEL, T1 to T2
+  logic new_t2;
+  int unsigned flit_id;
+
+  always_ff @(posedge clk) begin
+    new_t2 <= rst_n && slot_new && !link_reset;
+  end
+
+  always_comb begin
+    pk_valid = rst_n;
+    pk_words = '0;
+    pk_count = '0;
+    pk_crc = '0;
+    pk_parity = '0;
+    if (new_t2 && traffic) begin
+      for (int w = 0; w < `RGL_PAY_WORDS; w++) pk_words[32*w+:32] = flit_id * 32'h9e37_79b9 + w;
+      pk_count = 6'(1 + flit_id % 59);
+      pk_crc = {32'hc0de_0000, flit_id};
+      pk_parity = {16'h0a0a, flit_id};
+    end
+  end
+
+  words_t t3_words;
+  logic [`RGL_COUNT_W-1:0] t3_count;
+  logic [63:0] t3_crc;
+
+  // PIPELINES OF THE RECEIVER INPUT
+  flit_c r2_flit;
+  flit_c r3_flit;
+  flit_c r4_flit;
+  words_t upk_words_r3;
+  words_t upk_words_r4;
+  logic [`RGL_COUNT_W-1:0] upk_count_r3;
+  logic [`RGL_COUNT_W-1:0] upk_count_r4;
+
+  always_comb begin
+    fe_valid = r2_flit != null;
+    fe_words = fe_valid ? r2_flit.words : '0;
+    fe_count = fe_valid ? r2_flit.count : '0;
+    fe_lp_valid = r4_flit != null;
+    fe_good = fe_lp_valid ? r4_flit.good : 1'b0;
+    fe_lp = fe_lp_valid ? r4_flit.lp : '0;
+  end
+
+  // REVERSE PATH INTO THE SENDER, R4 TIMING
+  flit_c rev_now;
+
+  always_comb begin
+    a_lp_valid = rev_now != null;
+    a_good = a_lp_valid ? rev_now.good : 1'b0;
+    a_lp = a_lp_valid ? rev_now.lp : '0;
+  end
+
+  assign b_msg_taken = b_msg_valid;
+
+  always @(posedge clk) begin
+    flit_c f;
+    flit_c back;
+    if (!rst_n || link_reset) begin
+      r2_flit <= null;
+      r3_flit <= null;
+      r4_flit <= null;
+      rev_now <= null;
+    end else begin
+      now++;
+
+      // sender side: written flits and flits on the wire
+      if (new_t2 && traffic && pk_count != 0) begin
+        board.written_flit(pk_words, pk_count);
+        flit_id <= flit_id + 1;
+      end
+      // stage-3 copy of the packer's flit, as the protect unit keeps one
+      t3_words <= pk_words;
+      t3_count <= pk_count;
+      t3_crc   <= pk_crc;
+      if (out_valid) begin
+        f = new();
+        f.words = !out_payload ? '0 : out_resend ? out_words : t3_words;
+        f.count = !out_payload ? `RGL_COUNT_NOP : out_resend ? out_count : t3_count;
+        // the row keeps the payload terms with the words
+        if (out_payload && out_resend && (out_crc != {32'hc0de_0000, out_parity[31:0]} ||
+            out_words[31:0] != out_parity[31:0] * 32'h9e37_79b9 || out_parity[47:32] != 16'h0a0a)) begin
+          $error("resent flit %0d lost its payload terms", out_seq);
+        end
+        f.lp = '0;
+        f.lp[`RGL_LP_COUNT] = f.count;
+        f.lp[`RGL_LP_SEQ] = out_payload ? out_seq : '0;
+        fwd.push(f, now);
+      end
+
+      // receiver side: one flit a cycle at most
+      f = fwd.pop(now);
+      if (f != null && !f.good) begin
+        // a bad flit carries garbage in its link payload
+        f.lp = {$urandom, $urandom};
+      end
+      r2_flit <= f;
+      r3_flit <= r2_flit;
+      r4_flit <= r3_flit;
+
+      // receiver's own transmitter: one link payload a cycle
+      back = new();
+      back.words = '0;
+      back.count = '0;
+      back.lp = '0;
+      back.lp[`RGL_LP_COUNT] = `RGL_COUNT_NOP;
+      back.lp[`RGL_LP_ACK] = b_ack;
+      if (b_msg_valid) back.lp[`RGL_LP_MSG] = b_msg;
+      rev.push(back, now);
+      rev_now <= rev.pop(now);
+
+      // deliveries, two cycles after the unpacker input
+      upk_words_r3 <= upk_words;
+      upk_count_r3 <= upk_count;
+      upk_words_r4 <= upk_words_r3;
+      upk_count_r4 <= upk_count_r3;
+      if (upk_deliver) board.delivered_flit(upk_words_r4, upk_count_r4);
+
+      for (int e = 0; e < 6; e++) counts[e] += a_events[e];
+      for (int e = 0; e < 5; e++) counts[6+e] += b_events[e];
+    end
+  end
+
+  // RETRAIN: the PHY drops ready for a few cycles and the channel empties
+  initial begin
+    phy_ready = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (retrain_req) begin
+        phy_ready <= 1'b0;
+        fwd.flush();
+        rev.flush();
+        repeat (6) @(posedge clk);
+        phy_ready <= 1'b1;
+      end
+    end
+  end
+
+  // TEST SEQUENCE
+  int seed_loss;
+  int failures;
+
+  initial begin
+    fwd = new(ROUND);
+    rev = new(ROUND);
+    board = new();
+    now = 0;
+    flit_id = 1;
+    traffic = 1'b0;
+    if (!$value$plusargs("phase_len=%d", phase_len)) phase_len = 4000;
+    hold_room = 9'd8;
+    replay_limit = 8'd4;
+    rst_n = 1'b0;
+    link_reset = 1'b0;
+    link_state = `RGL_LINK_ACTIVE;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n   = 1'b1;
+
+    // clean traffic
+    traffic = 1'b1;
+    repeat (phase_len) @(posedge clk);
+
+    // link down in mid-traffic: both ends drop their link state and every
+    // flit in flight, and numbering starts again from zero
+    @(negedge clk);
+    link_reset = 1'b1;
+    fwd.flush();
+    rev.flush();
+    board.restart();
+    @(negedge clk);
+    link_reset = 1'b0;
+    repeat (phase_len / 2) @(posedge clk);
+
+    // loss and corruption both ways
+    fwd.loss_pct = 2;
+    fwd.bad_pct  = 2;
+    rev.loss_pct = 3;
+    rev.bad_pct  = 1;
+    repeat (phase_len) @(posedge clk);
+
+    // heavy loss, small hold room, so go-back-N runs
+    fwd.loss_pct = 10;
+    fwd.bad_pct = 5;
+    rev.loss_pct = 10;
+    hold_room = 9'd250;
+    replay_limit = 8'd2;
+    repeat (phase_len) @(posedge clk);
+
+    // blackout: nothing arrives, so the timer expires until the limit asks
+    // for a retrain
+    fwd.loss_pct = 100;
+    rev.loss_pct = 0;
+    rev.bad_pct  = 0;
+    repeat (1000) @(posedge clk);
+
+    // drain
+    hold_room = 9'd8;
+    fwd.loss_pct = 0;
+    fwd.bad_pct = 0;
+    rev.loss_pct = 0;
+    rev.bad_pct = 0;
+    traffic = 1'b0;
+    repeat (20 * phase_len) begin
+      @(posedge clk);
+      if (board.outstanding() == 0) break;
+    end
+
+    failures = board.errors;
+    if (board.outstanding() != 0) begin
+      failures++;
+      $error("%0d flits never delivered", board.outstanding());
+    end
+    if (board.written < phase_len) begin
+      failures++;
+      $error("only %0d flits written", board.written);
+    end
+    $display("written %0d delivered %0d, forward sent %0d lost %0d bad %0d, reverse lost %0d",
+             board.written, board.delivered, fwd.sent, fwd.lost, fwd.bad, rev.lost);
+    $display("selective %0d go-back-N %0d naks in %0d ignored %0d expiries %0d retrains %0d",
+             counts[0], counts[1], counts[2], counts[3], counts[4], counts[5]);
+    $display("duplicates %0d held %0d naks out %0d go-back-N naks %0d good flits %0d", counts[6],
+             counts[7], counts[8], counts[9], counts[10]);
+    if (counts[0] == 0 || counts[1] == 0 || counts[5] == 0 || counts[7] == 0 || counts[9] == 0) begin
+      failures++;
+      $error("a recovery path was not exercised");
+    end
+    if (failures == 0) begin
+      $display("PASS");
+      $display("seq_replay: 1 passed, 0 failed");
+      $finish;
+    end else begin
+      $display("FAIL");
+      $display("seq_replay: 0 passed, 1 failed");
+      $fatal(1, "seq_replay unit test failed");
+    end
+  end
+
+  // CYCLE WATCHDOG
+  initial begin
+    int limit;
+    if (!$value$plusargs("phase_len=%d", limit)) limit = 4000;
+    repeat (30 * limit + 10000) @(posedge clk);
+    $display("FAIL");
+    $display("seq_replay: 0 passed, 1 failed");
+    $fatal(1, "cycle watchdog");
+  end
+
+endmodule

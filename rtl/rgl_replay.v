@@ -1,0 +1,481 @@
+// Replay rows, slot scheduler, side store and replay timer.
+
+`include "rgl_defs.vh"
+
+module rgl_replay #(
+    parameter LANES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`RGL_LINK_W-1:0] link_state,
+    input wire                   link_reset,
+    input wire                   phy_ready,
+    input wire [           15:0] replay_timer,
+    input wire [            7:0] replay_limit,
+
+    // FRAMING, T1
+    input  wire       tx_run,
+    input  wire       tx_slot_start,
+    input  wire       tx_slot_end,
+    input  wire [3:0] tx_share,
+    output wire       slot_new,
+    output wire       row_free,
+
+    // PACKER, T2
+    input wire [`RGL_PAY_BITS-1:0] pk_flit_words,
+    input wire [ `RGL_COUNT_W-1:0] pk_flit_count,
+    input wire                     pk_share_valid,
+    input wire [              3:0] pk_share,
+    input wire                     pk_flit_done,
+    input wire [             63:0] pay_crc,
+    input wire [             47:0] pay_parity,
+
+    // RECEIVED LINK PAYLOAD, R4
+    input wire                 rx_lp_valid,
+    input wire                 rx_good,
+    input wire [`RGL_LP_W-1:0] rx_lp,
+
+    // SLOT OUT, T3
+    output wire                     out_valid,
+    output wire                     out_resend,
+    output wire                     out_payload,
+    output wire [   `RGL_SEQ_W-1:0] out_seq,
+    output wire [`RGL_PAY_BITS-1:0] out_words,
+    output wire [ `RGL_COUNT_W-1:0] out_count,
+    output wire [             63:0] out_crc,
+    output wire [             47:0] out_parity,
+    output wire [              3:0] out_share,
+
+    output wire retrain_req,
+    output wire ev_sel_resend,
+    output wire ev_gbn_resend,
+    output wire ev_nak_received,
+    output wire ev_nak_ignored,
+    output wire ev_timer_expiry,
+    output wire ev_retrain
+);
+
+  localparam ROWS = (LANES >= 16) ? 256 : 64;
+  localparam ROW_W = (LANES >= 16) ? 8 : 6;
+  localparam SEQ_W = `RGL_SEQ_W;
+  localparam ENTRY_W = `RGL_PAY_BITS + `RGL_COUNT_W + 64 + 48;
+  localparam SIDE = 2;
+  localparam QUEUE = 16;
+  localparam QUEUE_W = 4;
+  localparam SHARED = (LANES >= 16) ? 0 : 1;  // slots of several shares
+
+  localparam [1:0] KIND_NOP = 2'd0;
+  localparam [1:0] KIND_NEW = 2'd1;
+  localparam [1:0] KIND_SEL = 2'd2;
+  localparam [1:0] KIND_GBN = 2'd3;
+
+  wire active = link_state == `RGL_LINK_ACTIVE;
+
+  // STATE
+  reg [ROWS-1:0] row_valid_reg;
+  reg [SEQ_W-1:0] row_seq_reg[0:ROWS-1];
+  reg [SEQ_W-1:0] next_reg;  // next new sequence number
+  reg [SEQ_W-1:0] base_reg;  // oldest unacknowledged
+
+  reg [SIDE-1:0] side_valid_reg;
+  reg [SEQ_W-1:0] side_seq_reg[0:SIDE-1];
+  reg [ENTRY_W-1:0] side_data_reg[0:SIDE-1];
+
+  reg [SEQ_W-1:0] queue_reg[0:QUEUE-1];
+  reg [QUEUE_W-1:0] queue_head_reg;
+  reg [QUEUE_W:0] queue_count_reg;
+
+  reg gbn_on_reg;
+  reg [SEQ_W-1:0] gbn_ptr_reg;
+
+  reg [15:0] timer_reg;
+  reg [7:0] expiries_reg;
+  reg phy_ready_reg;
+  reg row_free_reg;
+
+  // T2 and T3 slot registers
+  reg t2_valid_reg;
+  reg t2_first_reg;
+  reg [3:0] t2_share_reg;
+  reg [1:0] t2_kind_reg;
+  reg [SEQ_W-1:0] t2_seq_reg;
+  reg t2_side_reg;  // source is the side store
+  reg t2_side_index_reg;
+  reg t2_copy_reg;  // row read lands in the side store
+  reg t2_copy_index_reg;
+
+  reg t3_valid_reg;
+  reg t3_first_reg;
+  reg [3:0] t3_share_reg;
+  reg [1:0] t3_kind_reg;
+  reg [SEQ_W-1:0] t3_seq_reg;
+  reg t3_side_reg;
+  reg t3_side_index_reg;
+  reg t3_copy_reg;
+  reg t3_copy_index_reg;
+  reg t3_payload_reg;
+
+  reg [1:0] slot_kind_reg;  // kind of the running slot, for later shares
+
+  // RECEIVED LINK PAYLOAD
+  wire lp_use = rx_lp_valid & rx_good & active & (rx_lp[`RGL_LP_COUNT] != `RGL_COUNT_INIT);
+  wire [SEQ_W-1:0] lp_ack = rx_lp[`RGL_LP_ACK];
+  wire [`RGL_MSG_W-1:0] lp_msg = rx_lp[`RGL_LP_MSG];
+  wire msg_ctrl = lp_msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL;
+  wire msg_nak = lp_use & msg_ctrl & (lp_msg[`RGL_MSG_SUB] == `RGL_SUB_NAK);
+  wire msg_gbn = msg_nak & lp_msg[`RGL_NAK_GBN];
+  wire msg_sel = msg_nak & ~lp_msg[`RGL_NAK_GBN];
+  wire msg_held = lp_use & (lp_msg[`RGL_MSG_KIND] == `RGL_KIND_HELD);
+  wire [SEQ_W-1:0] nak_seq = lp_msg[`RGL_NAK_SEQ];
+  wire [SEQ_W-1:0] held_missing = lp_msg[`RGL_HELD_MISSING];
+  wire [SEQ_W-1:0] held_high = lp_msg[`RGL_HELD_HIGH];
+
+  wire [SEQ_W-1:0] span = next_reg - base_reg;
+  wire [SEQ_W-1:0] ack_dist = lp_ack - base_reg;
+  wire ack_ok = lp_use & (ack_dist <= span);
+  wire ack_progress = ack_ok & (ack_dist != {SEQ_W{1'b0}});
+  wire [SEQ_W-1:0] nak_dist = nak_seq - base_reg;
+  wire nak_inside = nak_dist < span;
+  wire [SEQ_W-1:0] held_low_dist = held_missing - base_reg;
+  wire [SEQ_W-1:0] held_high_dist = held_high - base_reg;
+  wire held_ok = msg_held & (held_high_dist < span) & (held_low_dist < held_high_dist);
+
+  // FREE MASKS
+  // Every row compares its own number with the ack and the held range, so a
+  // whole range is freed in one cycle without walking the rows.
+  reg [ROWS-1:0] free_mask;
+  reg [SIDE-1:0] side_free_mask;
+  reg [SEQ_W-1:0] row_dist;
+  reg [SEQ_W-1:0] side_dist;
+  integer r;
+
+  always @(*) begin
+    free_mask = {ROWS{1'b0}};
+    for (r = 0; r < ROWS; r = r + 1) begin
+      row_dist = row_seq_reg[r] - base_reg;
+      free_mask[r] = row_valid_reg[r] & ((ack_ok & (row_dist < ack_dist)) |
+          (held_ok & (row_dist > held_low_dist) & (row_dist <= held_high_dist)));
+    end
+    side_free_mask = {SIDE{1'b0}};
+    for (r = 0; r < SIDE; r = r + 1) begin
+      side_dist = side_seq_reg[r] - base_reg;
+      side_free_mask[r] = side_valid_reg[r] & ((ack_ok & (side_dist < ack_dist)) |
+          (held_ok & (side_dist > held_low_dist) & (side_dist <= held_high_dist)));
+    end
+  end
+
+  wire [QUEUE_W-1:0] queue_tail = queue_head_reg + queue_count_reg[QUEUE_W-1:0];
+  wire [SEQ_W-1:0] queue_head_seq = queue_reg[queue_head_reg];
+  wire queue_any = queue_count_reg != {(QUEUE_W + 1) {1'b0}};
+  wire head_in_side0 = side_valid_reg[0] & (side_seq_reg[0] == queue_head_seq);
+  wire head_in_side1 = side_valid_reg[1] & (side_seq_reg[1] == queue_head_seq);
+  wire head_in_row = row_valid_reg[queue_head_seq[ROW_W-1:0]] &
+      (row_seq_reg[queue_head_seq[ROW_W-1:0]] == queue_head_seq);
+  wire head_stored = head_in_row | head_in_side0 | head_in_side1;
+  // an ack can pass the go-back-N pointer, which then resumes at the oldest
+  // unacknowledged flit
+  wire [SEQ_W-1:0] gbn_raw_dist = gbn_ptr_reg - base_reg;
+  wire [SEQ_W-1:0] gbn_eff = gbn_raw_dist[SEQ_W-1] ? base_reg : gbn_ptr_reg;
+  wire gbn_in_side0 = side_valid_reg[0] & (side_seq_reg[0] == gbn_eff);
+  wire gbn_in_side1 = side_valid_reg[1] & (side_seq_reg[1] == gbn_eff);
+  wire gbn_in_row = row_valid_reg[gbn_eff[ROW_W-1:0]] & (row_seq_reg[gbn_eff[ROW_W-1:0]] == gbn_eff);
+  wire gbn_stored = gbn_in_row | gbn_in_side0 | gbn_in_side1;
+
+  // T2 WRITE
+  wire t2_write = t2_valid_reg & (t2_kind_reg == KIND_NEW) & pk_share_valid & pk_flit_done &
+      (pk_flit_count != {`RGL_COUNT_W{1'b0}}) & active & ~link_reset;
+  wire [SEQ_W-1:0] next_now = next_reg + {{(SEQ_W - 1) {1'b0}}, t2_write};
+  wire [SEQ_W-1:0] span_now = next_now - base_reg;
+  wire window_open = ~row_valid_reg[next_now[ROW_W-1:0]] & ~span_now[SEQ_W-1];
+
+  // T1 DECISION
+  wire decide = tx_run & tx_slot_start;
+  wire pick_sel = active & queue_any & head_stored;
+  wire pick_gbn = active & ~pick_sel & gbn_on_reg & gbn_stored;
+  wire pick_new = active & ~pick_sel & ~pick_gbn & window_open;
+  wire [1:0] kind_now = pick_sel ? KIND_SEL : pick_gbn ? KIND_GBN : pick_new ? KIND_NEW : KIND_NOP;
+  wire [1:0] slot_kind = tx_slot_start ? kind_now : slot_kind_reg;
+  wire side_free0 = ~side_valid_reg[0];
+  wire side_free1 = ~side_valid_reg[1];
+  wire sel_from_side = head_in_side0 | head_in_side1;
+  wire sel_copy = pick_sel & ~sel_from_side & (side_free0 | side_free1);
+  wire sel_copy_index = ~side_free0;
+
+  assign slot_new = tx_run & (slot_kind == KIND_NEW) & active;
+  assign row_free = row_free_reg;
+
+  // GO-BACK-N POINTER, one step per slot
+  wire gbn_step = decide & active & ~pick_sel & gbn_on_reg;
+  wire [SEQ_W-1:0] gbn_after = gbn_eff + 1'b1;
+
+  // REPLAY TIMER
+  wire timer_run = active & (span != {SEQ_W{1'b0}});
+  wire timer_expire = timer_run & ~ack_progress & (timer_reg >= replay_timer) &
+      (replay_timer != 16'd0);
+  wire limit_hit = timer_expire & ((expiries_reg + 1'b1) >= replay_limit) & (replay_limit != 8'd0);
+  wire retrain_resume = phy_ready & ~phy_ready_reg & active & (span != {SEQ_W{1'b0}});
+  wire gbn_start_nak = msg_gbn & nak_inside;
+  wire gbn_start = timer_expire | retrain_resume | gbn_start_nak;
+  wire [SEQ_W-1:0] gbn_start_seq = gbn_start_nak & ~timer_expire & ~retrain_resume ? nak_seq : base_reg;
+  wire [SEQ_W-1:0] gbn_start_dist = gbn_start_seq - base_reg;
+  wire [SEQ_W-1:0] gbn_cur_dist = gbn_eff - base_reg;
+
+  // SELECTIVE QUEUE PUSH AND POP
+  wire queue_full = queue_count_reg[QUEUE_W];
+  wire queue_push = msg_sel & nak_inside & ~queue_full;
+  wire queue_pop = decide & active & queue_any;
+
+  // CONTROL STATE
+  integer i;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      row_valid_reg <= {ROWS{1'b0}};
+      next_reg <= {SEQ_W{1'b0}};
+      base_reg <= {SEQ_W{1'b0}};
+      side_valid_reg <= {SIDE{1'b0}};
+      queue_head_reg <= {QUEUE_W{1'b0}};
+      queue_count_reg <= {(QUEUE_W + 1) {1'b0}};
+      gbn_on_reg <= 1'b0;
+      gbn_ptr_reg <= {SEQ_W{1'b0}};
+      timer_reg <= 16'd0;
+      expiries_reg <= 8'd0;
+      row_free_reg <= 1'b0;
+      slot_kind_reg <= KIND_NOP;
+    end else begin
+      // rows: write of a new flit, side reservation, acks
+      for (i = 0; i < ROWS; i = i + 1) begin
+        if (free_mask[i]) row_valid_reg[i] <= 1'b0;
+      end
+      if (decide && sel_copy) row_valid_reg[queue_head_seq[ROW_W-1:0]] <= 1'b0;
+      if (t2_write) row_valid_reg[next_reg[ROW_W-1:0]] <= 1'b1;
+
+      if (t2_write) next_reg <= next_reg + 1'b1;
+      if (ack_ok) base_reg <= lp_ack;
+
+      // side store
+      for (i = 0; i < SIDE; i = i + 1) begin
+        if (side_free_mask[i]) side_valid_reg[i] <= 1'b0;
+      end
+      // an ack that covers the flit in the same cycle drops the reservation,
+      // or the entry would keep an acknowledged flit until the number wraps
+      if (decide && sel_copy && !free_mask[queue_head_seq[ROW_W-1:0]]) begin
+        side_valid_reg[sel_copy_index] <= 1'b1;
+      end
+
+      // selective queue
+      if (queue_pop) queue_head_reg <= queue_head_reg + 1'b1;
+      queue_count_reg <= queue_count_reg + {{QUEUE_W{1'b0}}, queue_push} -
+          {{QUEUE_W{1'b0}}, queue_pop};
+
+      // go-back-N
+      if (gbn_start) begin
+        if (!gbn_on_reg || gbn_start_dist < gbn_cur_dist || timer_expire || retrain_resume) begin
+          gbn_ptr_reg <= gbn_start_seq;
+        end
+        gbn_on_reg <= 1'b1;
+      end else if (gbn_step) begin
+        gbn_ptr_reg <= gbn_after;
+        if (gbn_after == next_now) gbn_on_reg <= 1'b0;
+      end else if (gbn_on_reg && gbn_eff == next_reg) begin
+        gbn_on_reg <= 1'b0;
+      end
+
+      // timer and expiry count
+      if (!timer_run || ack_progress || timer_expire) timer_reg <= 16'd0;
+      else timer_reg <= timer_reg + 1'b1;
+      if (ack_progress || limit_hit) expiries_reg <= 8'd0;
+      else if (timer_expire) expiries_reg <= expiries_reg + 1'b1;
+
+      row_free_reg <= active & window_open;
+      if (decide) slot_kind_reg <= kind_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) phy_ready_reg <= 1'b0;
+    else phy_ready_reg <= phy_ready;
+  end
+
+  // ROW NUMBERS, SIDE NUMBERS AND QUEUE ENTRIES
+  always @(posedge clk) begin
+    if (t2_write) row_seq_reg[next_reg[ROW_W-1:0]] <= next_reg;
+    if (decide && sel_copy) side_seq_reg[sel_copy_index] <= queue_head_seq;
+    if (queue_push) queue_reg[queue_tail] <= nak_seq;
+  end
+
+  // T2 REGISTERS
+  // A link reset turns the slots in flight into init flits but keeps them, so
+  // the PHY sees no gap.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t2_valid_reg <= 1'b0;
+      t2_first_reg <= 1'b0;
+      t2_kind_reg  <= KIND_NOP;
+      t2_copy_reg  <= 1'b0;
+      t2_side_reg  <= 1'b0;
+    end else if (link_reset) begin
+      t2_valid_reg <= tx_run;
+      t2_first_reg <= tx_run & tx_slot_start;
+      t2_kind_reg  <= KIND_NOP;
+      t2_copy_reg  <= 1'b0;
+      t2_side_reg  <= 1'b0;
+    end else begin
+      t2_valid_reg <= tx_run;
+      t2_first_reg <= tx_run & tx_slot_start;
+      t2_kind_reg  <= slot_kind;
+      if (decide) begin
+        t2_copy_reg <= sel_copy;
+        t2_side_reg <= (pick_sel & sel_from_side) | (pick_gbn & (gbn_in_side0 | gbn_in_side1));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    t2_share_reg <= tx_share;
+    if (decide) begin
+      t2_seq_reg <= pick_sel ? queue_head_seq : gbn_eff;
+      t2_side_index_reg <= pick_sel ? head_in_side1 : gbn_in_side1;
+      t2_copy_index_reg <= sel_copy_index;
+    end
+  end
+
+  // REPLAY ROWS
+  wire t2_resend = t2_kind_reg == KIND_SEL || t2_kind_reg == KIND_GBN;
+  wire t2_read = t2_valid_reg & t2_first_reg & t2_resend & ~t2_side_reg;
+  wire [ENTRY_W-1:0] row_wdata = {pay_parity, pay_crc, pk_flit_count, pk_flit_words};
+  wire [ENTRY_W-1:0] row_rdata;
+  wire [ROW_W-1:0] row_addr = t2_write ? next_reg[ROW_W-1:0] : t2_seq_reg[ROW_W-1:0];
+
+  rgl_ram_1rw #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(ROWS)
+  ) u_rows (
+      .clk  (clk),
+      .ce   (t2_write | t2_read),
+      .we   (t2_write),
+      .addr (row_addr),
+      .wdata(row_wdata),
+      .rdata(row_rdata)
+  );
+
+  // T3 REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t3_valid_reg <= 1'b0;
+      t3_first_reg <= 1'b0;
+      t3_kind_reg <= KIND_NOP;
+      t3_copy_reg <= 1'b0;
+      t3_side_reg <= 1'b0;
+      t3_payload_reg <= 1'b0;
+    end else if (link_reset) begin
+      t3_valid_reg <= t2_valid_reg;
+      t3_first_reg <= t2_first_reg;
+      t3_kind_reg <= KIND_NOP;
+      t3_copy_reg <= 1'b0;
+      t3_side_reg <= 1'b0;
+      t3_payload_reg <= 1'b0;
+    end else begin
+      t3_valid_reg <= t2_valid_reg;
+      t3_first_reg <= t2_first_reg;
+      t3_kind_reg  <= t2_kind_reg;
+      t3_copy_reg  <= t2_read & t2_copy_reg;
+      t3_side_reg  <= t2_side_reg;
+      if (t2_valid_reg && t2_first_reg) t3_payload_reg <= (t2_resend & active) | t2_write;
+      else if (t2_write) t3_payload_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    t3_share_reg <= t2_share_reg;
+    t3_side_index_reg <= t2_side_index_reg;
+    t3_copy_index_reg <= t2_copy_index_reg;
+    if (t2_write) t3_seq_reg <= next_reg;
+    else if (t2_valid_reg && t2_first_reg) t3_seq_reg <= t2_seq_reg;
+  end
+
+  // SIDE STORE DATA
+  // The copy lands even when an ack freed the entry meanwhile, because a
+  // resend already decided from that entry reads it.
+  wire t3_resend = t3_kind_reg == KIND_SEL || t3_kind_reg == KIND_GBN;
+
+  always @(posedge clk) begin
+    if (t3_valid_reg && t3_first_reg && t3_copy_reg) begin
+      side_data_reg[t3_copy_index_reg] <= row_rdata;
+    end
+  end
+
+  // RESEND DATA
+  wire [ENTRY_W-1:0] resend_first = t3_side_reg ? side_data_reg[t3_side_index_reg] : row_rdata;
+  wire [ENTRY_W-1:0] resend_data;
+
+  generate
+    if (SHARED) begin : g_hold
+      // later shares of a slot take the data captured in its first share
+      reg [ENTRY_W-1:0] resend_hold_reg;
+      always @(posedge clk) begin
+        if (t3_valid_reg && t3_first_reg) resend_hold_reg <= resend_first;
+      end
+      assign resend_data = t3_first_reg ? resend_first : resend_hold_reg;
+    end else begin : g_direct
+      assign resend_data = resend_first;
+    end
+  endgenerate
+
+  // OUTPUTS
+  wire t3_new_payload = t3_kind_reg == KIND_NEW & t3_payload_reg;
+
+  assign out_valid = t3_valid_reg;
+  assign out_resend = t3_valid_reg & t3_resend;
+  assign out_payload = t3_valid_reg & (t3_resend | t3_new_payload);
+  assign out_seq = t3_seq_reg;
+  assign out_words = resend_data[`RGL_PAY_BITS-1:0];
+  assign out_count = resend_data[`RGL_PAY_BITS+:`RGL_COUNT_W];
+  assign out_crc = resend_data[`RGL_PAY_BITS+`RGL_COUNT_W+:64];
+  assign out_parity = resend_data[`RGL_PAY_BITS+`RGL_COUNT_W+64+:48];
+  assign out_share = t3_share_reg;
+
+  // EVENTS
+  reg ev_sel_reg;
+  reg ev_gbn_reg;
+  reg ev_nak_reg;
+  reg ev_ignored_reg;
+  reg ev_expiry_reg;
+  reg ev_retrain_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_sel_reg <= 1'b0;
+      ev_gbn_reg <= 1'b0;
+      ev_nak_reg <= 1'b0;
+      ev_ignored_reg <= 1'b0;
+      ev_expiry_reg <= 1'b0;
+      ev_retrain_reg <= 1'b0;
+    end else begin
+      ev_sel_reg <= decide & pick_sel;
+      ev_gbn_reg <= decide & pick_gbn;
+      ev_nak_reg <= msg_nak;
+      ev_ignored_reg <= msg_nak & ~nak_inside;
+      ev_expiry_reg <= timer_expire;
+      ev_retrain_reg <= limit_hit;
+    end
+  end
+
+  assign retrain_req = ev_retrain_reg;
+  assign ev_sel_resend = ev_sel_reg;
+  assign ev_gbn_resend = ev_gbn_reg;
+  assign ev_nak_received = ev_nak_reg;
+  assign ev_nak_ignored = ev_ignored_reg;
+  assign ev_timer_expiry = ev_expiry_reg;
+  assign ev_retrain = ev_retrain_reg;
+
+  // The sequence number of a received flit belongs to the sequencer, and the
+  // packer's share index and the slot end only repeat the framing kept here.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [3:0] unused_share = pk_share;
+  wire unused_slot_end = tx_slot_end;
+  wire [`RGL_SEQ_W-1:0] unused_seq = rx_lp[`RGL_LP_SEQ];
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

@@ -1,0 +1,324 @@
+// Receive sequencer: duplicate drop, hold slots, in-order release and naks.
+
+`include "rgl_defs.vh"
+
+module rgl_rx_sequencer #(
+    parameter LANES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`RGL_LINK_W-1:0] link_state,
+    input wire                   link_reset,
+    input wire [            8:0] hold_room,
+    input wire [           15:0] nak_retry,
+    input wire [            7:0] held_repeat,
+
+    // FEC, R2 and R4
+    input wire [`RGL_PAY_BITS-1:0] fe_flit_words,
+    input wire [ `RGL_COUNT_W-1:0] fe_flit_count,
+    input wire                     fe_flit_valid,
+    input wire                     fe_lp_valid,
+    input wire                     fe_good,
+    input wire [    `RGL_LP_W-1:0] fe_lp,
+
+    // UNPACKER, R2 and R4
+    output wire                     upk_valid,
+    output wire [`RGL_PAY_BITS-1:0] upk_words,
+    output wire [ `RGL_COUNT_W-1:0] upk_count,
+    output wire                     upk_deliver,
+
+    // LINK PAYLOAD
+    output wire [`RGL_SEQ_W-1:0] ack_seq,
+    output wire                  msg_valid,
+    output wire [`RGL_MSG_W-1:0] msg,
+    input  wire                  msg_taken,
+
+    output wire ev_duplicate,
+    output wire ev_held,
+    output wire ev_nak_sent,
+    output wire ev_gbn_nak,
+    output wire ev_rx_flit
+);
+
+  localparam SLOTS = (LANES >= 16) ? 256 : 64;
+  localparam SLOT_W = (LANES >= 16) ? 8 : 6;
+  localparam SEQ_W = `RGL_SEQ_W;
+  localparam DATA_W = `RGL_PAY_BITS + `RGL_COUNT_W;
+  localparam [SEQ_W-1:0] SLOTS_SEQ = SLOTS;
+  localparam [SEQ_W:0] SLOTS_COUNT = SLOTS;
+
+  wire active = link_state == `RGL_LINK_ACTIVE;
+
+  // STATE
+  reg [SEQ_W-1:0] rp_reg;  // next number to deliver, the ack
+  reg [SEQ_W-1:0] rel_reg;  // next number to release from a slot
+  reg [SLOTS-1:0] slot_valid_reg;
+  reg [SEQ_W-1:0] slot_seq_reg[0:SLOTS-1];
+  reg [SEQ_W:0] held_reg;  // valid slots
+  reg [SEQ_W-1:0] hi_reg;  // one past the highest held number
+
+  // release pipeline: read issued, data at R2, at R3, at R4
+  reg rd_r2_reg;
+  reg rel_r3_reg;
+  reg rel_r4_reg;
+
+  // arrival pipeline
+  reg arr_r3_reg;
+  reg arr_r4_reg;
+  reg shown_r3_reg;  // words went to the unpacker as a possible delivery
+  reg shown_r4_reg;
+  reg [DATA_W-1:0] data_r3_reg;
+  reg [DATA_W-1:0] data_r4_reg;
+
+  // BUSY, registered
+  // While anything is held or a release is in flight, the unpacker input
+  // takes releases and every good arrival goes to its slot.
+  wire busy = (held_reg != {(SEQ_W + 1) {1'b0}}) | rd_r2_reg | rel_r3_reg | rel_r4_reg;
+
+  // RELEASE READ
+  wire [SLOT_W-1:0] rel_slot = rel_reg[SLOT_W-1:0];
+  wire rd_ready;
+  wire rd_issue = active & slot_valid_reg[rel_slot] & (slot_seq_reg[rel_slot] == rel_reg) & rd_ready;
+
+  // R2 UNPACKER INPUT
+  wire [DATA_W-1:0] hold_rdata;
+  wire shown_r2 = fe_flit_valid & ~rd_r2_reg & ~busy;
+
+  assign upk_valid = active & (rd_r2_reg | fe_flit_valid);
+  assign upk_words = rd_r2_reg ? hold_rdata[`RGL_PAY_BITS-1:0] : fe_flit_words;
+  assign upk_count = rd_r2_reg ? hold_rdata[`RGL_PAY_BITS+:`RGL_COUNT_W] : fe_flit_count;
+
+  // R4 DECISION
+  wire [`RGL_COUNT_W-1:0] lp_count = fe_lp[`RGL_LP_COUNT];
+  wire [SEQ_W-1:0] seq = fe_lp[`RGL_LP_SEQ];
+  wire lp_payload = (lp_count != `RGL_COUNT_NOP) & (lp_count != `RGL_COUNT_INIT);
+  wire good_flit = active & fe_lp_valid & fe_good & lp_payload & arr_r4_reg;
+  wire bad_flit = active & fe_lp_valid & ~fe_good;
+
+  wire [SEQ_W-1:0] seq_dist = seq - rel_reg;
+  wire [SLOT_W-1:0] slot = seq[SLOT_W-1:0];
+  wire older = seq_dist[SEQ_W-1];
+  wire in_slot = slot_valid_reg[slot] & (slot_seq_reg[slot] == seq);
+  wire releasing = rd_issue & (seq_dist == {SEQ_W{1'b0}});
+  wire duplicate = good_flit & (older | in_slot | releasing);
+  wire fresh = good_flit & ~duplicate;
+  wire deliver_now = fresh & (seq_dist == {SEQ_W{1'b0}}) & shown_r4_reg & ~busy;
+  wire far = seq_dist >= SLOTS_SEQ;
+  // one past the highest held number, the release pointer when none is held
+  wire [SEQ_W-1:0] hi_raw = hi_reg - rel_reg;
+  wire none_held = (held_reg == {(SEQ_W + 1) {1'b0}}) | hi_raw[SEQ_W-1];
+  wire [SEQ_W-1:0] hi_dist = none_held ? {SEQ_W{1'b0}} : hi_raw;
+  wire [SEQ_W-1:0] hi_now = none_held ? rel_reg : hi_reg;
+  wire [SEQ_W:0] free_slots = SLOTS_COUNT - held_reg;
+  wire room = free_slots >= {{(SEQ_W - 8) {1'b0}}, hold_room};
+  wire fills = (seq_dist == {SEQ_W{1'b0}}) | (seq_dist < hi_dist);
+  wire hold = fresh & ~deliver_now & ~far & (fills | room);
+  wire drop = fresh & ~deliver_now & ~hold;
+
+  assign upk_deliver = active & (rel_r4_reg | deliver_now);
+  assign ack_seq = rp_reg;
+
+  // HOLD BUFFER
+  rgl_hold_buffer #(
+      .WIDTH (DATA_W),
+      .SLOTS (SLOTS),
+      .SLOT_W(SLOT_W)
+  ) u_hold (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (link_reset),
+      .rd_ready(rd_ready),
+      .rd_valid(rd_issue),
+      .rd_slot (rel_slot),
+      .rd_data (hold_rdata),
+      .wr_valid(hold),
+      .wr_slot (slot),
+      .wr_data (data_r4_reg)
+  );
+
+  // NAK STATE
+  reg [SEQ_W-1:0] nak_ptr_reg;  // next number to consider for a selective nak
+  reg [SEQ_W-1:0] nak_lim_reg;  // naks are due below this
+  reg gbn_pend_reg;
+  reg gbn_out_reg;
+  reg [SEQ_W-1:0] gbn_seq_reg;
+  reg [SEQ_W-1:0] run_reg;  // end of the run of held numbers after rel_reg
+  reg [15:0] retry_reg;
+  reg [7:0] repeat_reg;
+  reg msg_valid_reg;
+  reg [`RGL_MSG_W-1:0] msg_reg;
+  reg msg_gbn_reg;
+  reg msg_nak_reg;
+
+  wire [SEQ_W-1:0] rel_next = rel_reg + {{(SEQ_W - 1) {1'b0}}, rd_issue | deliver_now};
+  wire [SEQ_W-1:0] nak_ptr_dist = nak_ptr_reg - rel_reg;
+  wire [SEQ_W-1:0] nak_lim_dist = nak_lim_reg - rel_reg;
+  wire nak_ptr_behind = nak_ptr_dist[SEQ_W-1];
+  wire nak_lim_behind = nak_lim_dist[SEQ_W-1];
+  wire [SEQ_W-1:0] nak_ptr_now = nak_ptr_behind ? rel_reg : nak_ptr_reg;
+  wire [SEQ_W-1:0] nak_lim_now = nak_lim_behind ? rel_reg : nak_lim_reg;
+  wire nak_due = nak_ptr_now != nak_lim_now;
+  wire [SLOT_W-1:0] nak_slot = nak_ptr_now[SLOT_W-1:0];
+  wire nak_held = slot_valid_reg[nak_slot] & (slot_seq_reg[nak_slot] == nak_ptr_now);
+  wire gap_open = busy | nak_due | gbn_out_reg | gbn_pend_reg;
+  wire retry_due = gap_open & (retry_reg >= nak_retry) & (nak_retry != 16'd0);
+
+  // held range: rel_reg missing, rel_reg + 1 held, run_reg the last of the run
+  wire [SEQ_W-1:0] run_dist = run_reg - rel_reg;
+  wire run_behind = run_dist[SEQ_W-1] | (run_dist == {SEQ_W{1'b0}});
+  wire [SEQ_W-1:0] run_base = run_behind ? rel_reg : run_reg;
+  wire [SEQ_W-1:0] run_probe = run_base + 1'b1;
+  wire run_more = slot_valid_reg[run_probe[SLOT_W-1:0]] &
+      (slot_seq_reg[run_probe[SLOT_W-1:0]] == run_probe);
+  wire rel_missing = ~(slot_valid_reg[rel_slot] & (slot_seq_reg[rel_slot] == rel_reg));
+  wire held_ready = active & ~run_behind & rel_missing & (rp_reg == rel_reg) & ~rd_r2_reg &
+      (repeat_reg >= held_repeat);
+
+  // gbn outstanding ends once its number is held or delivered
+  wire [SEQ_W-1:0] gbn_dist = gbn_seq_reg - rel_reg;
+  wire gbn_done = gbn_dist[SEQ_W-1] | (gbn_dist < hi_dist);
+
+  // MESSAGE LOAD
+  wire load = active & (~msg_valid_reg | msg_taken);
+  wire load_gbn = load & gbn_pend_reg;
+  wire load_sel = load & ~gbn_pend_reg & nak_due & ~nak_held;
+  wire load_held = load & ~gbn_pend_reg & ~(nak_due & ~nak_held) & held_ready;
+  wire skip_held = active & nak_due & nak_held;
+
+  wire [`RGL_MSG_W-1:0] nak_msg_gbn = {`RGL_KIND_CTRL, `RGL_SUB_NAK, 7'd0, 1'b1, gbn_seq_reg};
+  wire [`RGL_MSG_W-1:0] nak_msg_sel = {`RGL_KIND_CTRL, `RGL_SUB_NAK, 7'd0, 1'b0, nak_ptr_now};
+  wire [`RGL_MSG_W-1:0] held_msg = {`RGL_KIND_HELD, rel_reg, run_reg};
+
+  // CONTROL STATE
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      rp_reg <= {SEQ_W{1'b0}};
+      rel_reg <= {SEQ_W{1'b0}};
+      slot_valid_reg <= {SLOTS{1'b0}};
+      held_reg <= {(SEQ_W + 1) {1'b0}};
+      hi_reg <= {SEQ_W{1'b0}};
+      rd_r2_reg <= 1'b0;
+      rel_r3_reg <= 1'b0;
+      rel_r4_reg <= 1'b0;
+      arr_r3_reg <= 1'b0;
+      arr_r4_reg <= 1'b0;
+      shown_r3_reg <= 1'b0;
+      shown_r4_reg <= 1'b0;
+      nak_ptr_reg <= {SEQ_W{1'b0}};
+      nak_lim_reg <= {SEQ_W{1'b0}};
+      gbn_pend_reg <= 1'b0;
+      gbn_out_reg <= 1'b0;
+      gbn_seq_reg <= {SEQ_W{1'b0}};
+      run_reg <= {SEQ_W{1'b0}};
+      retry_reg <= 16'd0;
+      repeat_reg <= 8'd0;
+      msg_valid_reg <= 1'b0;
+      msg_gbn_reg <= 1'b0;
+      msg_nak_reg <= 1'b0;
+    end else begin
+      // pointers
+      if (upk_deliver) rp_reg <= rp_reg + 1'b1;
+      rel_reg <= rel_next;
+
+      // slots
+      if (rd_issue) slot_valid_reg[rel_slot] <= 1'b0;
+      if (hold) slot_valid_reg[slot] <= 1'b1;
+      held_reg <= held_reg + {{SEQ_W{1'b0}}, hold} - {{SEQ_W{1'b0}}, rd_issue};
+      if (hold && (seq_dist >= hi_dist)) hi_reg <= seq + 1'b1;
+      else hi_reg <= hi_now;
+
+      // pipelines
+      rd_r2_reg <= rd_issue;
+      rel_r3_reg <= rd_r2_reg;
+      rel_r4_reg <= rel_r3_reg;
+      arr_r3_reg <= fe_flit_valid;
+      arr_r4_reg <= arr_r3_reg;
+      shown_r3_reg <= shown_r2;
+      shown_r4_reg <= shown_r3_reg;
+
+      // selective naks
+      if (retry_due) nak_ptr_reg <= rel_next;
+      else if (load_sel || skip_held) nak_ptr_reg <= nak_ptr_now + 1'b1;
+      else nak_ptr_reg <= nak_ptr_now;
+      if (hold && (seq_dist > nak_lim_dist || nak_lim_behind)) nak_lim_reg <= seq;
+      else if (bad_flit && nak_ptr_now == rel_reg && nak_lim_now == rel_reg && rel_missing)
+        nak_lim_reg <= rel_reg + 1'b1;
+      else nak_lim_reg <= nak_lim_now;
+
+      // go-back-N nak
+      if (drop && !gbn_out_reg && !gbn_pend_reg) begin
+        gbn_pend_reg <= 1'b1;
+        gbn_seq_reg  <= hi_now;
+      end else if (load_gbn) begin
+        gbn_pend_reg <= 1'b0;
+        gbn_out_reg  <= 1'b1;
+      end else if (gbn_out_reg && (gbn_done || retry_due)) begin
+        gbn_out_reg <= 1'b0;
+      end
+
+      // held-range run
+      run_reg <= run_more ? run_probe : run_base;
+
+      // timers
+      if (!gap_open || rel_next != rel_reg || retry_due) retry_reg <= 16'd0;
+      else retry_reg <= retry_reg + 1'b1;
+      if (load_held) repeat_reg <= 8'd0;
+      else if (repeat_reg != 8'hff) repeat_reg <= repeat_reg + 1'b1;
+
+      // message register
+      if (load) begin
+        msg_valid_reg <= load_gbn | load_sel | load_held;
+        msg_gbn_reg   <= load_gbn;
+        msg_nak_reg   <= load_gbn | load_sel;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold) slot_seq_reg[slot] <= seq;
+    if (fe_flit_valid) data_r3_reg <= {fe_flit_count, fe_flit_words};
+    data_r4_reg <= data_r3_reg;
+    if (load_gbn) msg_reg <= nak_msg_gbn;
+    else if (load_sel) msg_reg <= nak_msg_sel;
+    else if (load_held) msg_reg <= held_msg;
+  end
+
+  assign msg_valid = msg_valid_reg;
+  assign msg = msg_reg;
+
+  // EVENTS
+  reg ev_duplicate_reg;
+  reg ev_held_reg;
+  reg ev_nak_reg;
+  reg ev_gbn_reg;
+  reg ev_rx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_duplicate_reg <= 1'b0;
+      ev_held_reg <= 1'b0;
+      ev_nak_reg <= 1'b0;
+      ev_gbn_reg <= 1'b0;
+      ev_rx_reg <= 1'b0;
+    end else begin
+      ev_duplicate_reg <= duplicate;
+      ev_held_reg <= hold;
+      ev_nak_reg <= msg_taken & msg_valid_reg & msg_nak_reg;
+      ev_gbn_reg <= msg_taken & msg_valid_reg & msg_gbn_reg;
+      ev_rx_reg <= upk_deliver;
+    end
+  end
+
+  assign ev_duplicate = ev_duplicate_reg;
+  assign ev_held = ev_held_reg;
+  assign ev_nak_sent = ev_nak_reg;
+  assign ev_gbn_nak = ev_gbn_reg;
+  assign ev_rx_flit = ev_rx_reg;
+
+  // The acknowledgement and message of a flit belong to the replay unit.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [`RGL_LP_W-1:16] unused_lp = fe_lp[`RGL_LP_W-1:16];
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
