@@ -25,8 +25,8 @@ export KNOWN_FAIL
 # MUTANTS
 # Units whose rows of dv/mutants/mutants.tsv run; a unit joins once its own
 # tests pass.
-MUTANT_UNITS ?=
-MUTANT_JOBS ?= 1
+MUTANT_UNITS ?= tx_packer tx_protect replay lane_stripe width_ctrl rx_fec rx_sequencer rx_unpacker flow_control regs
+MUTANT_JOBS ?= $(shell nproc)
 
 # LINT
 # Waivers of slang warnings, each with its reason.
@@ -64,6 +64,10 @@ test:
 
 unit-%:
 	@st=0; $(call check,unit-$*,$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$* test) exit $$st
+
+# a unit's tests under the simulator alone, as the mutants run them
+usim-%:
+	@st=0; $(call check,usim-$*,$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$* test-sim) exit $$st
 
 top-%:
 	@st=0; $(call check,top-$*,$(call top_test,$*,$(TOP_SEED))) exit $$st

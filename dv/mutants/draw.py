@@ -10,6 +10,10 @@ import tempfile
 
 UNITS = ["tx_packer", "tx_protect", "replay", "lane_stripe", "width_ctrl", "rx_fec",
          "rx_sequencer", "rx_unpacker", "flow_control", "regs"]
+# the unit testbench that exercises each unit, run by the simulator alone
+TEST_FOLDERS = {"tx_packer": "packer", "tx_protect": "fec", "rx_fec": "fec", "replay": "seq_replay",
+                "rx_sequencer": "seq_replay", "rx_unpacker": "formatter", "flow_control": "ctrl",
+                "width_ctrl": "ctrl", "lane_stripe": "ctrl", "regs": "regs"}
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 # a stuck value is drawn only where no other operator fits, as it fits nearly every line
 OPERATORS = ["eq", "and", "add", "const", "cond", "swap", "stuck"]
@@ -182,9 +186,9 @@ def draw(args, rows):
         ops = [op for op in OPERATORS if op in faults]
         op = choice.choice(ops[:-1] if len(ops) > 1 and ops[-1] == "stuck" else ops)
         unit = units[path]
-        tests = ["unit-" + d for d in folders if (unit == d or unit.endswith("_" + d))
-                 and os.path.isfile(os.path.join(unit_dir, d, "Makefile"))]
-        test = (tests + [top_test])[0]
+        folder = TEST_FOLDERS.get(unit, "")
+        test = ("usim-" + folder if os.path.isfile(os.path.join(unit_dir, folder, "Makefile"))
+                else top_test)
         rows.append(dict(id=str(next_id), unit=unit, file=path, line=number, old=text,
                          new=choice.choice(faults[op]).strip(), test=test, status="new"))
         next_id += 1

@@ -9,9 +9,16 @@ regs_verilator = cd $(ROOT) && mkdir -p $(REGS_VL_DIR) && verilator --binary --t
   -Wno-style --top-module tb_regs -Mdir $(REGS_VL_DIR) -f $(REGS_LIST) >/dev/null && \
   $(REGS_VL_DIR)/Vtb_regs +verilator+seed+$(1)
 
-.PHONY: test
+.PHONY: test test-sim test-verilator
 test:
+	@st=0; $(MAKE) --no-print-directory test-sim || st=1; \
+	$(MAKE) --no-print-directory test-verilator || st=1; \
+	exit $$st
+
+test-sim:
 	@st=0; \
 	$(foreach s,$(REGS_SEEDS),$(call check,regs-sim-$(s),$(call sim_run,regs-$(s),$(s),-f $(REGS_LIST) --top tb_regs $(call sim_random_start,$(s),rgl_regs)))) \
-	$(call check,regs-verilator,$(call regs_verilator,1)) \
 	exit $$st
+
+test-verilator:
+	@st=0; $(call check,regs-verilator,$(call regs_verilator,1)) exit $$st
