@@ -847,7 +847,8 @@ Transmitter
 * Each new payload flit takes the next sequence number. A NOP takes none.
 * Window. A slot may take new data only if the row for the next number is
   free and the span from the oldest unacknowledged number to the next number
-  is below 512.
+  is below 512. The span is measured from the cumulative acknowledgement
+  point, even when a held range has already freed that flit.
 * A flit is kept until a cumulative acknowledgement or a held range covers
   it. A flit read for a selective resend is copied to a two-entry side store,
   which frees its row for the flit one row count later while the flit itself
@@ -859,12 +860,16 @@ Transmitter
 * Held range. A good flit's held range frees every unacknowledged flit after
   missing up to and including highest. Numbers outside the unacknowledged span
   are ignored.
-* Selective nak. It queues a resend of the flit named. A nak that names a
-  number that is not unacknowledged is counted (``NAK_IGNORED``) and ignored.
-  A queued resend whose flit is acknowledged before its slot is skipped.
+* Selective nak. It queues a resend of the flit named, in a queue of 16. A
+  nak that names a number that is not unacknowledged is counted
+  (``NAK_IGNORED``) and ignored. A nak that finds the queue full is dropped,
+  and the receiver's retry repeats it. A queued resend whose flit is
+  acknowledged before its slot is skipped.
 * Go-back-N nak. It resends, in order, every flit from the one named that is
   still unacknowledged, in a row or the side store, skipping acknowledged
-  ones.
+  ones. A go-back-N nak that arrives during a running go-back-N moves it back
+  only if the number named is earlier. A go-back-N that an acknowledgement
+  has passed resumes at the oldest unacknowledged flit.
 * A resent flit carries the same payload region, count and sequence number,
   with a fresh acknowledgement and message, so its CRC and parity are
   recomputed.
@@ -873,8 +878,9 @@ Transmitter
   restart it. On expiry it starts a go-back-N from the oldest unacknowledged
   flit, counts ``TIMER_EXPIRIES``, sets ``INT_STATUS`` bit 3 and restarts. When
   ``REPLAY_LIMIT`` expiries in a row pass without progress, the block pulses
-  ``phy_retrain`` and the expiry count clears. The exact cycles are given
-  under Timers.
+  ``phy_retrain`` and the expiry count clears. A ``REPLAY_TIMER`` of 0 turns
+  the timer off and a ``REPLAY_LIMIT`` of 0 turns the retrain request off.
+  The exact cycles are given under Timers.
 
 Receiver
 ~~~~~~~~
@@ -887,8 +893,10 @@ good flit is used at once, whatever happens to its payload.
 * A flit with d = 0 is delivered on arrival when nothing is held and no
   release is pending. Otherwise it is written to its slot and released in
   turn.
-* A flit with d from 512 to 1023 (older, within half the sequence space), or
-  one that its slot already holds, is a duplicate. It is dropped and counted.
+* A flit with d from 512 to 1023 (older, within half the sequence space), one
+  that its slot already holds, or the one being read for release in that
+  cycle, is a duplicate. It is dropped and counted. This test comes first,
+  then the distance test below, and only then is the slot looked at.
 * A flit with d from 1 to 511 is newer, so a gap is open. It is dropped if d
   is not less than the number of hold slots. Otherwise it is held if it fills
   a hole below the highest number already held, or if the free-slot count is
@@ -908,11 +916,14 @@ every good arrival goes to its slot, and flits are released from the slots in
 sequence order, matching the stored number, at up to one per cycle. There is
 one delivery point, so a flit is never delivered twice.
 
-A nak for a number is sent once and is sent again only after ``NAK_RETRY``
-cycles without that number arriving, so a nak for a flit whose resend is
-already in flight does not cause a second resend. While a gap is open and
-r + 1 is held, a held-range message (missing r, highest the last of the run of
-held numbers after r) goes out with nak priority every ``HELD_REPEAT`` flits.
+A nak for a number is sent once. One retry timer restarts whenever the
+release pointer moves, and when it reaches ``NAK_RETRY`` cycles every
+missing number is naked again and a go-back-N nak is allowed again, so a nak
+for a flit whose resend is already in flight does not cause a second resend.
+While a gap is open and r + 1 is held, a held-range message (missing r,
+highest the last of the run of held numbers after r) goes out with nak
+priority every ``HELD_REPEAT`` cycles. It is not sent while a released flit is
+still on its way from the hold buffer to the unpacker.
 Its missing number therefore always equals the acknowledgement in the same
 flit.
 It is absolute, so a lost one is repaired by the next. A held flit is never
@@ -1017,13 +1028,12 @@ value from *t* + 1.
      - expires in start + ``REPLAY_TIMER``, and the first slot whose first
        share cycle is after the expiry starts the go-back-N
    * - nak retry
-     - the cycle a nak for a number is sent
-     - a nak for the same number is not sent again before start +
-       ``NAK_RETRY``
+     - the cycle the release pointer moves, and its own expiry
+     - in start + ``NAK_RETRY`` every missing number may be naked again
    * - held-range repeat
-     - the flit that carries a held range
-     - the next held range is sent, with nak priority, once ``HELD_REPEAT``
-       more flits have been sent
+     - the cycle a held range is sent
+     - the next held range is sent, with nak priority, from start +
+       ``HELD_REPEAT``
    * - init time-out
      - R4 of the flit with which the link enters active
      - the link goes down in start + ``INIT_TIMEOUT`` + 1 if no good
