@@ -200,12 +200,15 @@ module rgl_regs #(
     for (gi = 0; gi < `RGL_COUNTERS; gi = gi + 1) begin : g_count
       reg [CNT_W-1:0] value_reg;
       wire clear_hit = cnt_write & (cnt_index == gi);
-      wire [CNT_W-1:0] base = clear_hit ? {CNT_W{1'b0}} : value_reg;
+      // The clear selects after the increment, so the address decode stays out of the carry chain.
+      wire [CNT_W-1:0] value_plus = value_reg + {{(CNT_W - 1) {1'b0}}, events[gi]};
       always @(posedge clk) begin
         if (!rst_n) begin
           value_reg <= {CNT_W{1'b0}};
-        end else if (clear_hit | events[gi]) begin
-          value_reg <= base + {{(CNT_W - 1) {1'b0}}, events[gi]};
+        end else if (clear_hit) begin
+          value_reg <= {{(CNT_W - 1) {1'b0}}, events[gi]};
+        end else if (events[gi]) begin
+          value_reg <= value_plus;
         end
       end
       assign count_flat[gi*CNT_W+:CNT_W] = value_reg;
