@@ -77,6 +77,8 @@
 `define RGL_L0P_OP_WAKE 3'd6             // woken lanes ready on the sender's side
 // init
 `define RGL_INIT_HEARD 0                // sender has received a good init flit
+`define RGL_INIT_EPOCH 1                // sender's epoch, toggled on each entry into init
+`define RGL_INIT_ECHO 2                 // partner's epoch last received, with heard
 
 // WIDTH CODES, lanes = LANES >> code
 `define RGL_WIDTH_W 2

@@ -88,7 +88,7 @@ module rgl_flow_control #(
   wire rx_other_flit = rx_checked & ~rx_reserved_count & (rx_count != `RGL_COUNT_INIT);
   wire rx_init_msg = (rx_msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL) &
       (rx_msg[`RGL_MSG_SUB] == `RGL_SUB_INIT);
-  wire rx_heard = rx_init_flit & rx_init_msg & rx_msg[`RGL_INIT_HEARD];
+  wire rx_init_heard = rx_init_flit & rx_init_msg;
   wire rx_credit_msg = rx_other_flit & (rx_msg[`RGL_MSG_KIND] == `RGL_KIND_CREDIT);
   wire rx_rsvd_msg = rx_other_flit & (rx_msg[`RGL_MSG_KIND] == `RGL_KIND_RSVD);
 
@@ -99,6 +99,10 @@ module rgl_flow_control #(
   reg [PHASE_W-1:0] phase_next;
   reg heard_reg;  // good init flit seen in init
   reg heard_next;
+  reg epoch_reg;  // own epoch, new after every link down
+  reg epoch_next;
+  reg peer_epoch_reg;  // partner's epoch, with heard
+  reg peer_epoch_next;
   reg answered_reg;  // good non-init flit seen in active
   reg answered_next;
   reg [15:0] timer_reg;
@@ -113,17 +117,23 @@ module rgl_flow_control #(
   wire [16:0] timer_plus = {1'b0, timer_reg} + 17'd1;
   wire timeout_hit = (timer_plus >= {1'b0, init_timeout});
 
+  // An answer echoes the epoch of this entry into init, so a stale answer from an
+  // earlier session never brings the link up.
+  wire rx_answer = rx_checked & ~rx_reserved_count & rx_init_msg & rx_msg[`RGL_INIT_HEARD] &
+      (rx_msg[`RGL_INIT_ECHO] == epoch_reg);
+
   always @(*) begin
     state_next = state_reg;
     phase_next = phase_reg;
     heard_next = heard_reg;
+    epoch_next = epoch_reg;
+    peer_epoch_next = peer_epoch_reg;
     answered_next = answered_reg;
     timer_next = timer_reg;
     retrain_next = 1'b0;
 
     case (state_reg)
       `RGL_LINK_DOWN: begin
-        heard_next = 1'b0;
         case (phase_reg)
           PHASE_REQUEST: begin
             retrain_next = 1'b1;
@@ -141,11 +151,12 @@ module rgl_flow_control #(
       end
 
       `RGL_LINK_INIT: begin
-        if (rx_init_flit) heard_next = 1'b1;
+        if (rx_init_heard) heard_next = 1'b1;
+        if (rx_init_heard || rx_answer) peer_epoch_next = rx_msg[`RGL_INIT_EPOCH];
         if (!phy_link_up) begin
           state_next = `RGL_LINK_DOWN;
           phase_next = PHASE_RISE;
-        end else if (rx_heard || (rx_other_flit && heard_reg)) begin
+        end else if (rx_answer) begin
           state_next = `RGL_LINK_ACTIVE;
           answered_next = rx_other_flit;
           timer_next = 16'd0;
@@ -163,6 +174,11 @@ module rgl_flow_control #(
         end
       end
     endcase
+
+    if (state_next != `RGL_LINK_INIT) heard_next = 1'b0;
+
+    // A new epoch for every session, already in the init flits sent while down.
+    if ((state_next == `RGL_LINK_DOWN) && (state_reg != `RGL_LINK_DOWN)) epoch_next = ~epoch_reg;
   end
 
   always @(posedge clk) begin
@@ -170,6 +186,8 @@ module rgl_flow_control #(
       state_reg <= `RGL_LINK_DOWN;
       phase_reg <= PHASE_REQUEST;
       heard_reg <= 1'b0;
+      epoch_reg <= 1'b0;
+      peer_epoch_reg <= 1'b0;
       answered_reg <= 1'b0;
       timer_reg <= 16'd0;
       retrain_reg <= 1'b0;
@@ -180,6 +198,8 @@ module rgl_flow_control #(
       state_reg <= state_next;
       phase_reg <= phase_next;
       heard_reg <= heard_next;
+      epoch_reg <= epoch_next;
+      peer_epoch_reg <= peer_epoch_next;
       answered_reg <= answered_next;
       timer_reg <= timer_next;
       retrain_reg <= retrain_next;
@@ -225,26 +245,44 @@ module rgl_flow_control #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // MESSAGES
+  // Until the partner's first non-init flit arrives, every flit carries the link-init
+  // message, which tx protect sends ahead of all others.
   reg msg_valid_reg;
   reg [`RGL_MSG_W-1:0] msg_reg;
+  reg msg_credit_reg;
   reg [2:0] select_reg;  // {pool, data}
 
-  wire [2:0] select_next = (run && msg_valid_reg && msg_taken) ? select_reg + 3'd1 : select_reg;
+  wire send_init = (state_next != `RGL_LINK_ACTIVE) | ~answered_next;
+  wire init_heard = (state_next == `RGL_LINK_ACTIVE) | heard_next;
+  reg [`RGL_MSG_W-1:0] init_msg;
+
+  always @(*) begin
+    init_msg = {`RGL_MSG_W{1'b0}};
+    init_msg[`RGL_MSG_KIND] = `RGL_KIND_CTRL;
+    init_msg[`RGL_MSG_SUB] = `RGL_SUB_INIT;
+    init_msg[`RGL_INIT_HEARD] = init_heard;
+    init_msg[`RGL_INIT_EPOCH] = epoch_next;
+    init_msg[`RGL_INIT_ECHO] = init_heard & peer_epoch_next;
+  end
+
+  wire [2:0] select_next = (run && msg_credit_reg && msg_taken) ? select_reg + 3'd1 : select_reg;
   wire [CW-1:0] select_limit = rx_limit_flat[select_next*CW+:CW];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       msg_valid_reg <= 1'b0;
       msg_reg <= {`RGL_MSG_W{1'b0}};
+      msg_credit_reg <= 1'b0;
       select_reg <= 3'd0;
     end else begin
-      msg_valid_reg <= 1'b1;
-      if (state_next == `RGL_LINK_ACTIVE) begin
+      msg_valid_reg  <= 1'b1;
+      msg_credit_reg <= ~send_init;
+      if (send_init) begin
+        select_reg <= 3'd0;
+        msg_reg <= init_msg;
+      end else begin
         select_reg <= run ? select_next : 3'd0;
         msg_reg <= {`RGL_KIND_CREDIT, 1'b0, (run ? select_next : 3'd0), select_limit};
-      end else begin
-        select_reg <= 3'd0;
-        msg_reg <= {`RGL_KIND_CTRL, `RGL_SUB_INIT, 17'd0, heard_next};
       end
     end
   end
@@ -408,11 +446,11 @@ module rgl_flow_control #(
   wire [2:0] flag_shared;
   wire [2:0] flag_keep = {3{hold_flags}} & credit_ready_reg;
 
-  assign flag_good[0] = pool_good[`RGL_CLASS_P] | pool_good[`RGL_POOL_SHARED];
+  assign flag_good[0]   = pool_good[`RGL_CLASS_P] | pool_good[`RGL_POOL_SHARED];
   assign flag_shared[0] = ~pool_good[`RGL_CLASS_P];
-  assign flag_good[1] = pool_good[`RGL_CLASS_NP];
+  assign flag_good[1]   = pool_good[`RGL_CLASS_NP];
   assign flag_shared[1] = 1'b0;
-  assign flag_good[2] = pool_good[`RGL_CLASS_CPL] | pool_good[`RGL_POOL_SHARED];
+  assign flag_good[2]   = pool_good[`RGL_CLASS_CPL] | pool_good[`RGL_POOL_SHARED];
   assign flag_shared[2] = ~pool_good[`RGL_CLASS_CPL];
 
   // Flags drop in the cycle the link leaves active, not one later.

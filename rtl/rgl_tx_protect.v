@@ -131,10 +131,14 @@ module rgl_tx_protect #(
   wire lp_share = rp_valid & (split_share | (last_reg & ~split_last));
 
   // MESSAGE PRIORITY
+  // A link-init message from flow control goes ahead of every other message in any state.
   wire active = link_state == `RGL_LINK_ACTIVE;
-  wire sq_pick = active & sq_msg_valid;
-  wire wc_pick = active & ~sq_msg_valid & wc_msg_valid;
-  wire fc_pick = fc_msg_valid & ~(active & (sq_msg_valid | wc_msg_valid));
+  wire fc_init = fc_msg_valid & (fc_msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL) &
+      (fc_msg[`RGL_MSG_SUB] == `RGL_SUB_INIT);
+  wire others = active & ~fc_init;
+  wire sq_pick = others & sq_msg_valid;
+  wire wc_pick = others & ~sq_msg_valid & wc_msg_valid;
+  wire fc_pick = fc_msg_valid & ~(others & (sq_msg_valid | wc_msg_valid));
 
   reg [`RGL_MSG_W-1:0] msg;
   always @(*) begin

@@ -7,6 +7,7 @@ module rgl_flow_control_checker #(
 ) (
     input logic                              clk,
     input logic                              rst_n,
+    input logic                              phy_link_up,
     input logic                              s_tx_valid,
     input logic                              s_tx_ready,
     input logic [             (LANES/2)-1:0] s_tx_seg_valid,
@@ -19,6 +20,7 @@ module rgl_flow_control_checker #(
     input logic [                       2:0] credit_ready,
     input logic [                       2:0] credit_pool,
     input logic                              msg_valid,
+    input logic [            `RGL_MSG_W-1:0] msg,
     input logic [           `RGL_LINK_W-1:0] link_state,
     input logic                              link_active,
     input logic                              link_reset,
@@ -71,6 +73,79 @@ module rgl_flow_control_checker #(
   a_message_held :
   assert property (@(posedge clk) rst_n ##1 rst_n |-> msg_valid);
 
+  // INIT MESSAGES
+  // The epoch of the message in force is the block's own epoch.
+  wire [`RGL_COUNT_W-1:0] rx_count = rx_lp[`RGL_LP_COUNT];
+  wire [`RGL_MSG_W-1:0] rx_msg = rx_lp[`RGL_LP_MSG];
+  wire msg_init = (msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL) && (msg[`RGL_MSG_SUB] == `RGL_SUB_INIT);
+  wire rx_init_msg = (rx_msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL) &&
+      (rx_msg[`RGL_MSG_SUB] == `RGL_SUB_INIT);
+  wire rx_other = rx_lp_valid && rx_good && (rx_count <= 6'd59);
+  wire rx_answer = rx_lp_valid && rx_good && (rx_count <= 6'd59 || rx_count == `RGL_COUNT_INIT) &&
+      rx_init_msg && rx_msg[`RGL_INIT_HEARD] && (rx_msg[`RGL_INIT_ECHO] == msg[`RGL_INIT_EPOCH]);
+
+  a_init_msg_inactive :
+  assert property (@(posedge clk) rst_n ##1 rst_n && !link_active |-> msg_init);
+
+  a_init_echo_heard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_init && !msg[`RGL_INIT_HEARD] |-> !msg[`RGL_INIT_ECHO]);
+
+  a_init_unused_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_init |-> msg[17:3] == 15'd0);
+
+  a_heard_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_active && msg_init |-> msg[`RGL_INIT_HEARD]);
+
+  // A new epoch in the first message after every link down, and the same epoch until the next.
+  logic [`RGL_LINK_W-1:0] state_q;
+  logic epoch_q;
+  logic epoch_known;
+
+  always_ff @(posedge clk) begin
+    state_q <= link_state;
+    if (!rst_n) epoch_known <= 1'b0;
+    else if (msg_init) epoch_known <= 1'b1;
+    if (msg_init) epoch_q <= msg[`RGL_INIT_EPOCH];
+  end
+
+  wire down_entry = (link_state == `RGL_LINK_DOWN) && (state_q != `RGL_LINK_DOWN);
+
+  a_epoch_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      down_entry && epoch_known |-> msg_init && msg[`RGL_INIT_EPOCH] != epoch_q);
+
+  a_epoch_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_init && epoch_known && !down_entry |-> msg[`RGL_INIT_EPOCH] == epoch_q);
+
+  // Only a good flit with heard set that echoes the block's epoch brings the link up.
+  a_up_on_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_state == `RGL_LINK_INIT ##1 link_active |-> $past(
+      rx_answer
+  ));
+
+  a_answer_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_state == `RGL_LINK_INIT && phy_link_up && rx_answer |=> link_active);
+
+  // The link-init message goes in every flit until the first good non-init flit.
+  a_init_msg_on_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_state == `RGL_LINK_INIT ##1 link_active |-> msg_init == !$past(
+      rx_other
+  ));
+
+  a_init_msg_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_active && msg_init && !rx_other |=> msg_init);
+
+  a_init_msg_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_active && (rx_other || !msg_init) |=> !link_active || !msg_init);
+
   // FLAGS
   a_flags_low_down :
   assert property (@(posedge clk) disable iff (!rst_n) !link_active |-> credit_ready == 3'b000);
@@ -83,7 +158,9 @@ module rgl_flow_control_checker #(
     a_flags_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         s_tx_valid && !s_tx_ready && link_active && credit_ready[c] |=>
-        !link_active || (credit_ready[c] && $stable(credit_pool[c])));
+        !link_active || (credit_ready[c] && $stable(
+        credit_pool[c]
+    )));
   end
 
   // SHADOW CREDITS
@@ -94,8 +171,6 @@ module rgl_flow_control_checker #(
   logic [15:0] beat_data[POOLS];
   logic [3:0] class_starts;
   wire accept = s_tx_valid && s_tx_ready && link_active;
-  wire [`RGL_COUNT_W-1:0] rx_count = rx_lp[`RGL_LP_COUNT];
-  wire [`RGL_MSG_W-1:0] rx_msg = rx_lp[`RGL_LP_MSG];
   wire rx_update = link_active && rx_lp_valid && rx_good && (rx_count <= 6'd59) &&
       (rx_msg[`RGL_MSG_KIND] == `RGL_KIND_CREDIT);
 
@@ -164,6 +239,7 @@ bind rgl_flow_control rgl_flow_control_checker #(
 ) u_flow_control_checker (
     .clk           (clk),
     .rst_n         (rst_n),
+    .phy_link_up   (phy_link_up),
     .s_tx_valid    (s_tx_valid),
     .s_tx_ready    (s_tx_ready),
     .s_tx_seg_valid(s_tx_seg_valid),
@@ -176,6 +252,7 @@ bind rgl_flow_control rgl_flow_control_checker #(
     .credit_ready  (credit_ready),
     .credit_pool   (credit_pool),
     .msg_valid     (msg_valid),
+    .msg           (msg),
     .link_state    (link_state),
     .link_active   (link_active),
     .link_reset    (link_reset),

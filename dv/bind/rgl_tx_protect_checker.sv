@@ -17,6 +17,7 @@ module rgl_tx_protect_checker #(
     input logic                   wc_msg_valid,
     input logic                   wc_msg_taken,
     input logic                   fc_msg_valid,
+    input logic [ `RGL_MSG_W-1:0] fc_msg,
     input logic                   fc_msg_taken,
     input logic [  `RGL_LP_W-1:0] flit_lp,
     input logic                   flit_valid,
@@ -56,6 +57,10 @@ module rgl_tx_protect_checker #(
   wire last = flit_valid && (Split && share == 4'(SplitShare)
       || last_q && !(Split && share == 4'(MaxShares - 1)));
   wire [2:0] taken = {sq_msg_taken, wc_msg_taken, fc_msg_taken};
+  // a link init from flow control goes first in any state
+  wire fc_init = fc_msg_valid && fc_msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL &&
+      fc_msg[`RGL_MSG_SUB] == `RGL_SUB_INIT;
+  wire others = active && !fc_init;
 
   // FRAMING
   a_framing_valid :
@@ -85,17 +90,17 @@ module rgl_tx_protect_checker #(
   else $error("more than one message taken in one flit");
 
   a_sq_first :
-  assert property (@(posedge clk) disable iff (!rst_n) last && active && sq_msg_valid |-> sq_msg_taken)
+  assert property (@(posedge clk) disable iff (!rst_n) last && others && sq_msg_valid |-> sq_msg_taken)
   else $error("sequencer message not sent first");
 
   a_wc_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-      last && active && !sq_msg_valid && wc_msg_valid |-> wc_msg_taken)
+      last && others && !sq_msg_valid && wc_msg_valid |-> wc_msg_taken)
   else $error("width control message not sent second");
 
   a_fc_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      last && fc_msg_valid && !(active && (sq_msg_valid || wc_msg_valid)) |-> fc_msg_taken)
+      last && fc_msg_valid && !(others && (sq_msg_valid || wc_msg_valid)) |-> fc_msg_taken)
   else $error("flow control message not sent");
 
   a_init_messages :
@@ -150,6 +155,7 @@ bind rgl_tx_protect rgl_tx_protect_checker #(
     .wc_msg_valid  (wc_msg_valid),
     .wc_msg_taken  (wc_msg_taken),
     .fc_msg_valid  (fc_msg_valid),
+    .fc_msg        (fc_msg),
     .fc_msg_taken  (fc_msg_taken),
     .flit_lp       (flit[8*`RGL_LP_BYTE+:`RGL_LP_W]),
     .flit_valid    (flit_valid),

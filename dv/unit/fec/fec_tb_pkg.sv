@@ -174,8 +174,13 @@ package fec_tb_pkg;
       return `RGL_MSG_W'($urandom);
     endfunction
 
+    static function bit is_link_init(bit [`RGL_MSG_W-1:0] m);
+      return m[`RGL_MSG_KIND] == `RGL_KIND_CTRL && m[`RGL_MSG_SUB] == `RGL_SUB_INIT;
+    endfunction
+
     // Message sources for the last share: the winner carries the vector's message, sources
-    // above it are idle and sources below it may hold other messages.
+    // above it are idle and sources below it may hold other messages. A link init from flow
+    // control goes first in any state, so the sources above it may then hold messages too.
     function void plan_messages(tx_share item, bit [`RGL_MSG_W-1:0] message);
       int winner;
       for (int s = 0; s < 3; s++) begin
@@ -190,7 +195,9 @@ package fec_tb_pkg;
       end else begin
         winner = $urandom_range(0, 2);
         if (message == 0 && $urandom_range(0, 2) == 0) winner = 3;
-        for (int s = 0; s < 3; s++) if (s < winner) item.msg_valid[s] = 0;
+        for (int s = 0; s < 3; s++)
+        if (s < winner && !(winner == 2 && is_link_init(message))) item.msg_valid[s] = 0;
+        if (winner < 2 && is_link_init(item.msg[2])) item.msg[2][`RGL_MSG_SUB] = `RGL_SUB_NONE;
       end
       if (winner == -1) item.msg_valid[2] = 0;
       if (winner >= 0 && winner < 3) begin
