@@ -31,6 +31,11 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 
 read_sdc syn/rgl_link.sdc
+
+# Buffer trees of high-fan-out nets go into the netlist instead of being left
+# to layout. Otherwise report_checks and worst_slack time those nets unbuffered
+# and read up to 400 ps worse than the layout estimate (FLOW-040).
+set_layout_estimate -figures {pin_trees 4 hand_over 0}
 synthesize -stages $out_dir/stages
 write_netlist $out_dir/rgl_link.v
 
