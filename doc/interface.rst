@@ -458,6 +458,16 @@ Messages
      - 0
      - 26
      -
+   * - init
+     - epoch
+     - 1
+     - 27
+     -
+   * - init
+     - echo
+     - 2
+     - 28
+     -
    * - credit update
      - select
      - 18:16
@@ -486,7 +496,12 @@ Messages
   wake-ready (0 and 7 are not used). Each op's use of the fields is given
   under L0p.
 * Init. Heard is 1 when the sender has received a good init flit since it
-  entered init.
+  entered init, and is always 1 in an init message sent while active. Epoch
+  is the sender's epoch bit. It is 0 after reset and is inverted each time
+  the link goes down, so every init message a block sends from one link down
+  to the next carries the same epoch. Echo, with heard set, is the partner's
+  epoch as last received in a good init flit while in init. With heard clear
+  it is 0.
 * Credit update. Select is {pool[1:0], data}, with pool 0 posted, 1
   non-posted, 2 completion and 3 shared, and data 0 for header and 1 for data
   credits. The limit is absolute, modulo 2^16.
@@ -781,10 +796,16 @@ second cycle after reset ends (the first cycle in which a register can have
 left its reset value), waits until ``phy_ready`` has been low and is
 high again, and then enters init. The retrain makes the partner restart its
 framing too, so a reset of one end alone never leaves the link out of step.
-In down and init every flit sent is an init flit, whose heard bit is set once
-a good init flit has been received since entering init. The block enters active on
-a good init flit with heard = 1, or on a good non-init flit received after a
-good init flit (the partner's answers were lost but it is already active).
+In down and init every flit sent is an init flit. The block enters active on
+a good flit that carries an init message with heard = 1 and echo equal to its
+own epoch. This is normally an init flit. It can also be a non-init flit,
+because a block that is active sends its link-init message in non-init flits
+until its first good non-init flit has arrived (see below). Any other good
+flit received in init is ignored, except that a good init flit sets heard and
+gives the partner's epoch. The echo keeps a block from going active on an
+answer meant for an earlier session, such as an init flit still in the
+channel after an init time-out. The link-init message keeps it from taking
+stale data of the previous session as an answer.
 In init the sequence, acknowledgement, nak and credit fields of non-init
 flits are ignored.
 
@@ -792,6 +813,14 @@ On entering active, sequence numbers, acknowledgements, credit counts and
 limits start from zero and ``INT_STATUS`` bit 0 is set. The first credit
 updates then follow, and ``s_tx_credit_ready`` and ``s_tx_ready`` can rise
 once they have arrived.
+
+Link-init message while active. From entering active until its first good
+non-init flit takes effect (in R4), the block puts its link-init message
+(heard = 1, its epoch, echo of the partner's epoch) in every non-init flit
+whose link-payload share cycle is R4 - 2 or earlier. This message goes ahead
+of naks, held ranges, L0p messages and credit updates, which wait. From share
+cycle R4 - 1 on, the message field is used as usual, and the first credit
+update goes out then.
 
 Init flits in flight. A block that has just become active can still receive
 init flits that the partner sent before it became active. While active, good

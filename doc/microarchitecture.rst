@@ -137,10 +137,12 @@ count (63 for an init flit, 0 for a NOP), the sequence number of a payload
 flit, ``sq_ack`` (the next sequence number the local receiver expects) and one
 message. Messages come from three sources, each holding ``*_msg_valid`` and
 ``*_msg`` until a ``*_msg_taken`` pulse: the sequencer (nak and held range),
-width control (L0p) and flow control (credit updates, and init messages while
-the link is not active). While the link is active the priority is sequencer,
-width control, flow control; otherwise only flow control's init message is
-sent. ``tp_flit`` with ``tp_flit_valid`` and ``tp_share`` is combinational in
+width control (L0p) and flow control (credit updates and link-init
+messages). Flow control's message goes first whenever it is a link init, in
+any link state. Flow control presents one while the link is not active, and
+while it is active until the first good non-init flit has arrived. Otherwise,
+while the link is active, the priority is sequencer, width control, flow
+control. ``tp_flit`` with ``tp_flit_valid`` and ``tp_share`` is combinational in
 T3; the lane striper registers the beat into ``phy_tx_data``.
 
 Receive path
