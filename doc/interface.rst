@@ -312,8 +312,10 @@ segment rules.
 
 The client releases each non-posted request by one pulse of
 ``m_rx_np_done``, at or after the cycle in which the request's last word is
-taken. The block returns the non-posted header credit on that pulse, so the
-client never has to hold ``m_rx_ready`` low for lack of request buffers.
+taken. The block returns the non-posted header credit on that pulse, so a
+client with as many request buffers as the non-posted header pool (256 on the
+large build, 64 on the small build) never has to hold ``m_rx_ready`` low for
+lack of them.
 The client must not pulse ``m_rx_np_done`` more often than it has taken
 non-posted packets.
 
