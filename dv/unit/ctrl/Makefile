@@ -7,8 +7,21 @@ CTRL_BUILD = $(BUILD_DIR)/ctrlpair
 CTRL_SEEDS ?= 1
 LANE_BUILDS ?= 16 4
 CTRL_TESTS_16 ?= init_long_delay init_lost_heard init_timeout reset_one_end credits \
-  l0p_change l0p_abandon l0p_crossing l0p_corrupt l0p_retrain
-CTRL_TESTS_4 ?= $(CTRL_TESTS_16)
+  l0p_change l0p_abandon l0p_crossing l0p_corrupt l0p_retrain \
+  l0p_lead l0p_late_ack l0p_long_delay l0p_old_epoch l0p_wrap l0p_link_loss
+# To keep the target near its time budget, the small build runs only l0p_late_ack of the tests
+# added last in the simulator. The faster Verilator runs take every test of both builds.
+CTRL_TESTS_4 ?= $(filter-out l0p_lead l0p_long_delay l0p_old_epoch l0p_wrap l0p_link_loss, \
+  $(CTRL_TESTS_16))
+VERILATOR_TESTS_16 ?= $(CTRL_TESTS_16)
+VERILATOR_TESTS_4 ?= $(CTRL_TESTS_16)
+
+# A width control that leaves active after announcing a switch whose echo never came announces
+# a new index once the link is active again, where the specification abandons the switch at
+# its index.
+KNOWN_FAIL += ctrl-l0p_link_loss-lanes16-1 ctrl-l0p_link_loss-lanes16-verilator \
+  ctrl-l0p_link_loss-lanes4-verilator
+
 VERILATOR ?= verilator
 VERILATOR_FLAGS ?= --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -j 4
 
@@ -36,5 +49,5 @@ test-verilator:
 	@st=0; \
 	$(foreach lanes,$(LANE_BUILDS), \
 	  $(call check,ctrl-lanes$(lanes)-verilator-build,cd $(ROOT) && mkdir -p $(CTRL_BUILD)/verilator$(lanes) && $(VERILATOR) $(VERILATOR_FLAGS) $(call ctrl_defines,$(lanes)) -f $(CTRL_LIST) --top-module tb -Mdir $(CTRL_BUILD)/verilator$(lanes) -o vtb) \
-	  $(foreach t,$(CTRL_TESTS_$(lanes)),$(call check,ctrl-$(t)-lanes$(lanes)-verilator,cd $(ROOT) && $(CTRL_BUILD)/verilator$(lanes)/vtb +verilator+seed+1 +verilator+error+limit+1000 +test=$(t) +seed=1 && grep -q '^PASS ctrl' $(LOG_DIR)/ctrl-$(t)-lanes$(lanes)-verilator.log))) \
+	  $(foreach t,$(VERILATOR_TESTS_$(lanes)),$(call check,ctrl-$(t)-lanes$(lanes)-verilator,cd $(ROOT) && $(CTRL_BUILD)/verilator$(lanes)/vtb +verilator+seed+1 +verilator+error+limit+1000 +test=$(t) +seed=1 && grep -q '^PASS ctrl' $(LOG_DIR)/ctrl-$(t)-lanes$(lanes)-verilator.log))) \
 	exit $$st

@@ -274,6 +274,13 @@ package ctrl_tb_pkg;
     // L0p timing
     longint req_sent_first = -1;  // first request sent since the last clear
     longint req_rx_t = -1;  // R4 of the partner's request
+    longint ack_rx_t = -1;  // R4 of the first ack since the last clear
+    longint reject_rx_t = -1;  // R4 of the first reject since the last clear
+    bit echo_while_inactive;  // the echo of the pending announcement took effect outside active
+    int echo_link_state;
+    bit [21:0] last_announce;
+    ctrl_flit ann_flits[$];  // flits that carried this end's announcements
+    int switch_indices[$];  // flit index of each first flit at a new width
     longint answer_delays[$];
     int requests_sent;
 
@@ -623,7 +630,18 @@ package ctrl_tb_pkg;
         lp[`RGL_LP_COUNT] = ($urandom_range(0, 3) == 0) ? 6'd0 : 6'($urandom_range(1, 59));
         lp[`RGL_LP_SEQ]   = 10'($urandom());
         lp[`RGL_LP_ACK]   = 10'($urandom());
-        if ($urandom_range(0, 99) < env.nak_pct) begin
+        if (vif.fc_msg_valid && is_init_msg(vif.fc_msg)) begin
+          // a link init from flow control goes ahead of every other message
+          m = vif.fc_msg;
+          vif.fc_msg_taken = 1;
+          f.msg_from_fc = 1;
+        end else if (env.inject_valid_from[id] && vif.link_active) begin
+          // message injected by the test in place of the units' own
+          m = env.inject_from[id];
+          env.inject_valid_from[id] = 0;
+          env.injected_at[id] = sent_cycle;
+          if (env.trace) $display("TRACE %0d %s injects %s", env.cyc, name, msg_text(m));
+        end else if ($urandom_range(0, 99) < env.nak_pct) begin
           m[`RGL_MSG_SUB] = `RGL_SUB_NAK;
           m[10:0] = 11'($urandom());
         end else if (vif.wc_msg_valid) begin
@@ -633,6 +651,7 @@ package ctrl_tb_pkg;
           ctrl_log::check(is_l0p(m), unit_wc(), "width control message kind", "L0p message",
                           msg_text(m));
           wc_message_sent(m, sent_cycle);
+          if (m[`RGL_L0P_OP] == `RGL_L0P_OP_ANNOUNCE) ann_flits.push_back(f);
         end else if (vif.fc_msg_valid) begin
           m = vif.fc_msg;
           vif.fc_msg_taken = 1;
@@ -706,7 +725,9 @@ package ctrl_tb_pkg;
             ctrl_log::check(wake_sent_t >= 0 && wake_rcvd_t >= 0, unit_wc(),
                             "announce of a wider width after wake-ready sent and received", "both",
                             $sformatf("sent %0d received %0d", wake_sent_t, wake_rcvd_t));
+          last_announce = m;
           pend_valid = 1;
+          echo_while_inactive = 0;
           pend_index = m[`RGL_L0P_INDEX];
           pend_code = m[`RGL_L0P_WIDTH];
           pend_epoch = m[`RGL_L0P_EPOCH];
@@ -825,6 +846,7 @@ package ctrl_tb_pkg;
                 f.index
             );
           switch_codes.push_back(f.code);
+          switch_indices.push_back(f.index);
           wake_sent_t = -1;
           wake_rcvd_t = -1;
         end
@@ -909,6 +931,8 @@ package ctrl_tb_pkg;
       end
       if (!active && was_active) begin
         bit expected = (env.cyc == expect_down_at) ||
+            (env.link_fall_t[id] >= 0 && env.cyc >= env.link_fall_t[id] &&
+             env.cyc <= env.link_fall_t[id] + 3) ||
             (env.cyc == expect_timeout_at && !non_init_seen) || env.down_allowed[id];
         ctrl_log::check(expected, unit_fc(), "link leaves active only for a stated cause",
                         $sformatf(
@@ -969,6 +993,26 @@ package ctrl_tb_pkg;
           non_init_seen = 1;
         end
       end
+      // echoes take effect in every link state, the other L0p messages only while active
+      if (!init && is_l0p(m)) begin
+        int op = m[`RGL_L0P_OP];
+        if (env.trace)
+          $display(
+              "TRACE %0d %s receives %s (R4, link state %0d)",
+              env.cyc,
+              name,
+              msg_text(
+                  m
+              ),
+              vif.link_state
+          );
+        if (op == `RGL_L0P_OP_ECHO && pend_valid && m[`RGL_L0P_INDEX] == pend_index &&
+            m[`RGL_L0P_EPOCH] == pend_epoch && echo_t < 0) begin
+          echo_t = env.cyc;
+          echo_while_inactive = !vif.link_active;
+          echo_link_state = vif.link_state;
+        end
+      end
       if (vif.link_active && !init) begin
         // sender credit model
         if (m[`RGL_MSG_KIND] == `RGL_KIND_CREDIT) begin
@@ -977,11 +1021,9 @@ package ctrl_tb_pkg;
         end
         if (is_l0p(m)) begin
           int op = m[`RGL_L0P_OP];
-          if (env.trace) $display("TRACE %0d %s receives %s (R4)", env.cyc, name, msg_text(m));
           if (op == `RGL_L0P_OP_REQ) req_rx_t = env.cyc;
-          if (op == `RGL_L0P_OP_ECHO && pend_valid && m[`RGL_L0P_INDEX] == pend_index &&
-              m[`RGL_L0P_EPOCH] == pend_epoch && echo_t < 0)
-            echo_t = env.cyc;
+          if (op == `RGL_L0P_OP_ACK && ack_rx_t < 0) ack_rx_t = env.cyc;
+          if (op == `RGL_L0P_OP_REJECT && reject_rx_t < 0) reject_rx_t = env.cyc;
           if (op == `RGL_L0P_OP_WAKE && wake_rcvd_t < 0) wake_rcvd_t = env.cyc;
         end
       end
@@ -1075,6 +1117,13 @@ package ctrl_tb_pkg;
     int corrupt_init_pct_to[2];
     int corrupted[2];
 
+    // per-end PHY link and injected messages, by sending end
+    bit link_down_to[2];
+    longint link_fall_t[2] = '{-1, -1};
+    bit [21:0] inject_from[2];
+    bit inject_valid_from[2];
+    longint injected_at[2] = '{-1, -1};
+
     function new(virtual ctrl_end_if #(.LANES(LANES)) a, virtual ctrl_end_if #(.LANES(LANES)) b);
       side[0] = new(0, a, this);
       side[1] = new(1, b, this);
@@ -1154,7 +1203,7 @@ package ctrl_tb_pkg;
       end
       for (int i = 0; i < 2; i++) begin
         side[i].vif.phy_ready   = phy_ready;
-        side[i].vif.phy_link_up = phy_link_up;
+        side[i].vif.phy_link_up = phy_link_up && !link_down_to[i];
         if (chan_data[1-i].size() >= delay) begin
           side[i].vif.phy_rx_data  = chan_data[1-i].pop_front();
           side[i].vif.phy_rx_valid = chan_valid[1-i].pop_front();
@@ -1196,5 +1245,6 @@ package ctrl_tb_pkg;
   endclass
 
   `include "ctrl_tests.svh"
+  `include "ctrl_tests_l0p.svh"
 
 endpackage

@@ -92,6 +92,13 @@ class ctrl_tests;
         "A %0d (tx %0d) B %0d (tx %0d)", a.vif.width, a.exp_code, b.vif.width, b.exp_code));
   endtask
 
+  // Lanes go idle only once the receiver has switched too, one channel delay and one flit after
+  // the partner's transmitter, so checks after a change wait longer than that.
+  function int settle_cycles();
+    int n = env.delay + 2 * 16 + 20;
+    return n > 100 ? n : 100;
+  endfunction
+
   task check_lane_idle(string what);
     for (int i = 0; i < 2; i++) begin
       ctrl_side s = env.side[i];
@@ -389,7 +396,7 @@ class ctrl_tests;
     idle0 = a.idle_beats + b.idle_beats;
     write(s, `RGL_REG_L0P_REQUEST, l0p_word(code, 0));
     wait_width(code, 6000, what, took);
-    cycles(100);
+    cycles(settle_cycles());
     idle1 = a.idle_beats + b.idle_beats;
     ctrl_log::check(s.l0p_dones.size() == dones + 1, s.unit_wc(), $sformatf("%s counted done", what
                     ), $sformatf("%0d", dones + 1), $sformatf("%0d", s.l0p_dones.size()));

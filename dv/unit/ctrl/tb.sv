@@ -14,8 +14,8 @@ module tb;
   ctrl_end #(.LANES(LANES)) u_a (.e(a_if));
   ctrl_end #(.LANES(LANES)) u_b (.e(b_if));
 
-  ctrl_env   env;
-  ctrl_tests tests;
+  ctrl_env env;
+  ctrl_l0p_tests tests;
 
   initial begin
     string name;
