@@ -58,8 +58,8 @@ of the design. A test marked planned is not written yet.
      - Registered per-class credit-ready flags (8 headers and 320 data words
        available) leave a few gates before ``s_tx_ready``. The exact charge is
        summed over two stages after acceptance.
-     - planned, synthesis with the port-to-port path reported, and credits
-       driven to exhaustion with the sender never exceeding them
+     - credits_stalled_consumer, credits_np_exhausted, the two-end control
+       test credits; the port-to-port path in synthesis (``make synth``)
    * - F5
      - B advertises 32 non-posted headers. A's 33rd read waits at ``s_tx``,
        A's completions for B queue behind it, and B stops taking reads because
@@ -67,8 +67,7 @@ of the design. A test marked planned is not written yet.
      - serious
      - The port publishes a credit-ready flag per class, and the client
        starts a packet only in a class whose flag is set.
-     - planned, two instances with non-posted credits exhausted while
-       completions flow
+     - credits_np_exhausted
    * - F6
      - Counted from the first beat, receive latency is 7, 9 and 13 cycles at
        large x8, x4 and x2, and 13 and 21 at small x2 and x1, against 6 and 9.
@@ -98,8 +97,7 @@ of the design. A test marked planned is not written yet.
        after the echo. The index is 10 bits with a lead longer than a round
        trip and carries an epoch bit. Retraining restarts both ends at full
        width and cancels a pending change.
-     - planned, announcements and echoes corrupted during a change, and a
-       change across index wrap
+     - l0p_corrupt, l0p_wrap, l0p_old_epoch (two-end control test)
    * - F9
      - B is reset in mid-traffic while the SerDes stays up. A keeps sequence
        100 and its credits. B naks 0 to 99 and delivers flit 0 mid-packet with
@@ -132,8 +130,9 @@ of the design. A test marked planned is not written yet.
        every good arrival goes to its slot. An arrival whose slot is valid or
        that is older than the release pointer is a duplicate. Slots store
        their sequence number and release on a tag match.
-     - planned, directed double loss with go-back-N, and the replay model's
-       counterexample replayed (model run planned)
+     - the replay and sequencer unit test with random loss, and the slot
+       pipeline model (``make model``); the directed top-level double loss is
+       a known issue
    * - F12
      - Three words of an open packet are left at the end of a flit, short of
        a full segment, and then the client idles. The rule that a segment without an end must be
@@ -153,8 +152,8 @@ of the design. A test marked planned is not written yet.
        less than the number of hold slots, and above the highest held number
        only while ``HOLD_ROOM`` slots are free. Otherwise it is dropped and a
        go-back-N nak asks for it.
-     - planned, a gap kept open by repeated loss of the missing flit with a
-       long run behind it
+     - review_hold_distance, and the protocol model's distance check
+       (``make model``, counterexample-distance)
    * - S2
      - One end is reset while the SerDes stays up and the link is idle. Its
        receiver restarts beat phase and flit index at an arbitrary beat, so
@@ -163,8 +162,8 @@ of the design. A test marked planned is not written yet.
      - serious
      - A block leaving reset requests retraining and enters init only after
        ``phy_ready`` has fallen and risen, so both ends restart framing.
-     - reset_a_mid_traffic, reset_b_mid_traffic, and planned, a reset of one
-       end on an idle link
+     - reset_a_mid_traffic, reset_b_mid_traffic, review_reset_idle, and the
+       two-end control test reset_one_end; the small build is not yet tested
    * - S3
      - The client pauses inside a packet. The flit is sent with the rest of
        its region as zero padding, but inside a packet a zero word is a body
@@ -173,7 +172,7 @@ of the design. A test marked planned is not written yet.
      - The link payload carries a used-word count in place of the flit type.
        A flit closes after a short share while a packet is open, and the
        packet continues at word 0 of the next payload flit.
-     - planned, client pauses inside packets at every width
+     - review_mid_packet_pause (x16), and the packer unit test at every width
    * - S4
      - A beat that starts a non-posted packet is presented with its flag set
        and waits for another reason. Its flag falls meanwhile, the beat
@@ -181,8 +180,8 @@ of the design. A test marked planned is not written yet.
      - serious
      - Once a beat is presented with its flags set, the flags and pool choices
        of the classes it starts are held until it is accepted.
-     - planned, credits driven to exhaustion under ``s_tx_ready`` stalls with
-       mixed classes
+     - review_flag_wait, and the flag-hold assertion of the flow-control
+       checker
    * - S5
      - The client can buffer a limited number of non-posted requests and
        lowers ``m_rx_ready`` when they are full. Completions behind the
@@ -193,15 +192,18 @@ of the design. A test marked planned is not written yet.
        client's release of a request, so the client never stalls ``m_rx``
        for lack of request buffers. Non-posted packets never use the shared
        pools.
-     - planned, two instances with the clients holding non-posted requests
-       while completions flow
+     - review_np_deadlock, review_np_store_at_pool, credits_np_exhausted
    * - S6
      - A becomes active while B's earlier init flits are still in the channel.
        A reads the next good init flit as a partner reset and takes the link
        down, and the same happens after every re-init.
      - serious
      - While active, good init flits are ignored until the first good
-       non-init flit, within ``INIT_TIMEOUT``. A good non-init flit received
-       after a good init flit is taken as the partner's answer.
-     - every test brings the link up, clean_traffic first, and a directed
-       bring-up with a long channel delay and lost answers is planned
+       non-init flit, within ``INIT_TIMEOUT``. The protocol model then showed
+       that taking any good non-init flit as the answer, or one heard bit,
+       lets an end go active on a stale answer, so the init message carries
+       the sender's epoch and an echo of the partner's, and an active end
+       sends it in its non-init flits until its first good non-init flit.
+     - review_init_in_flight, review_init_lost_answers, the two-end control
+       tests init_long_delay and init_lost_heard, and the protocol model's
+       epoch check (``make model``, counterexample-epoch)
