@@ -10,16 +10,25 @@ BUILDS = $(strip 16 $(if $(filter 1,$(SMALL_BUILD)),4))
 
 # TESTS
 # Every folder dv/unit/NAME/ holds a Makefile whose target test runs that
-# unit's tests (check unit-NAME). TOP_TESTS are run by dv/tb one at a time
-# (check top-NAME), each on TOP_SEED; the names follow the test plan.
+# unit's tests (check unit-NAME). Each of TOP_TESTS is one run of dv/tb
+# (check top-NAME) on TOP_SEED; the names follow the test plan.
 UNIT_TESTS = $(patsubst dv/unit/%/,%,$(wildcard dv/unit/*/))
-TOP_TESTS ?= clean_traffic latency rx_rate reset_a_mid_traffic reset_b_mid_traffic apb_after_reset
+TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
+  reset_a_mid_traffic reset_b_mid_traffic apb_after_reset \
+  fec_correctable fec_directed ber_default replay_uncorrectable goodput \
+  lane_drop_retrain retrain_beats_lost replay_limit_retrain nak_resend_in_flight \
+  wrap_in_gbn lp_carrier_loss mid_flit_resend double_loss_gbn error_mix \
+  review_hold_distance review_reset_idle review_mid_packet_pause review_flag_wait \
+  review_np_deadlock review_np_store_at_pool review_init_in_flight \
+  review_init_lost_answers credits_stalled_consumer credits_np_exhausted
 TOP_SEED ?= 1
 
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-KNOWN_FAIL ?=
+# top-goodput: goodput at 1E-3 uncorrectable flits is below the 99% target
+# (README, known issues).
+KNOWN_FAIL ?= top-goodput
 export KNOWN_FAIL
 
 # MUTANTS
@@ -55,11 +64,18 @@ lint:
 	  $(call check,slang-$(b),$(call slang_lint,$(b)))) \
 	exit $$st
 
+# The checks run side by side, TEST_JOBS at a time, and report in list order.
+TEST_JOBS ?= $(shell nproc)
+TEST_CHECKS = $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 test:
-	@st=0; \
+	@st=0; mkdir -p $(LOG_DIR); rm -f $(TEST_CHECKS:%=$(LOG_DIR)/%.out); \
 	$(if $(UNIT_TESTS),,echo "FAIL unit-tests"; echo "  no folder in dv/unit"; st=1;) \
-	$(foreach u,$(UNIT_TESTS),$(call check,unit-$(u),$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$(u) test)) \
-	$(foreach t,$(TOP_TESTS),$(call check,top-$(t),$(call top_test,$(t),$(TOP_SEED)))) \
+	printf '%s\n' $(TEST_CHECKS) | xargs -P $(TEST_JOBS) -I{} \
+	  sh -c '$(MAKE) --no-print-directory {} >$(LOG_DIR)/{}.out 2>&1'; \
+	for c in $(TEST_CHECKS); do \
+	  if [ -s $(LOG_DIR)/$$c.out ]; then cat $(LOG_DIR)/$$c.out; else echo "FAIL $$c"; echo "  no result"; st=1; fi; \
+	  grep -q '^FAIL ' $(LOG_DIR)/$$c.out 2>/dev/null && st=1; \
+	done; \
 	exit $$st
 
 unit-%:
@@ -91,3 +107,5 @@ rtl-build:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+include dv/cov/coverage.mk

@@ -3,11 +3,17 @@
 // in time order from bit 0. Pairs are Gray-mapped to levels and precoded as
 // T(n) = L(n) + T(n-1) mod 4; the receiver undoes both. All 16 lanes are
 // processed at once on 2-bit fields, so the prefix sum is six shift-add steps.
+// Line errors are level slips of precoded symbols, so after decoding one slip
+// corrupts two adjacent symbols of its lane, as a real DFE error does.
+// Error draws come from the channel's own generator, so that enabling errors
+// leaves the traffic of a seed unchanged.
 class rgl_channel;
   string name;
   int    delay = 8;  // cycles from phy_tx to phy_rx, 1 to 120
+  int    next_delay = -1;  // delay taken at the next flush (retraining)
 
   localparam int DEPTH = 128;
+  localparam int SYMS = TB_PHY_BITS / 2;
   phy_vec_t line[DEPTH];
   bit line_valid[DEPTH];
   longint line_cycle[DEPTH];
@@ -19,9 +25,23 @@ class rgl_channel;
   static phy_vec_t step_mask[6];
   static bit masks_ready = 0;
 
-  // ERROR INJECTION STATE
+  // GENERATOR
+  bit [63:0] rng;
+
+  // RANDOM ERROR RATES (0 disables)
   real symbol_error_rate = 0.0;  // level slips per symbol
   longint symbols_to_error = -1;
+  real dfe_rate = 0.0;  // DFE bursts per lane and beat
+  int dfe_len_min = 2;
+  int dfe_len_max = 16;
+  real xlane_rate = 0.0;  // cross-lane bursts per beat
+  int xlane_lanes_max = 4;
+  int xlane_len_max = 8;
+  real uncorr_rate = 0.0;  // uncorrectable flits per beat
+  bit correctable_only;  // bursts limited to one byte per interleave
+  real correctable_rate = 0.0;  // correctable error events per beat
+
+  // ONE-SHOT INJECTION STATE
   int dfe_lane = -1;
   int dfe_len;
   int burst_first_lane = -1;
@@ -30,13 +50,73 @@ class rgl_channel;
   int uncorrectable_pending;
   int drop_lane = -1;
   longint drop_until;
+
+  // TARGETED CORRUPTION
+  // A beat that matches the target is made uncorrectable. The modes look at
+  // the link payload of the flit as sent (x16: one beat is one flit).
+  typedef enum int {
+    TGT_NONE,
+    TGT_SEQ,    // payload flit with sequence tgt_seq
+    TGT_NAK,    // flit whose message is a nak
+    TGT_HELD,   // flit whose message is a held range
+    TGT_ACK,    // flit whose ack differs from the previous flit's
+    TGT_MID,    // new payload flit without a prefix (tx_mid set by the env)
+    // correctable: one byte of the first prefix word of a new flit, one
+    // byte of the link payload, or three consecutive bytes anywhere
+    TGT_PFX,
+    TGT_LP,
+    TGT_BURST3
+  } tgt_e;
+  tgt_e tgt_mode = TGT_NONE;
+  int tgt_seq;
+  int tgt_left;
+  bit tx_mid;  // set by the env for the beat being pushed
+  int tx_pfx = -1;  // set by the env: word of the first prefix in a new flit
+  bit tx_new;  // set by the env: the beat is a new payload flit
+  bit [9:0] last_ack;
+  int tgt_hits;
+  int tgt_hit_seq = -1;  // sequence number of the last payload flit hit
+
+  // STATISTICS
   int injected;  // error events applied
   int beats;
+  int slips;
+  int dfe_bursts;
+  int xlane_bursts;
+  int uncorr_flits;
+  int dropped_beats;
 
   function new(string name);
     this.name = name;
     setup_masks();
+    rng = {$urandom, $urandom} | 64'h1;
     flush();
+  endfunction
+
+  function void seed(bit [63:0] s);
+    rng = s ^ 64'h9e37_79b9_7f4a_7c15;
+    if (rng == 0) rng = 1;
+  endfunction
+
+  // xorshift64*
+  function bit [31:0] rand32();
+    rng ^= rng >> 12;
+    rng ^= rng << 25;
+    rng ^= rng >> 27;
+    return 32'((rng * 64'h2545_f491_4f6c_dd1d) >> 32);
+  endfunction
+
+  function int range(int lo, int hi);
+    return lo + int'(rand32() % (hi - lo + 1));
+  endfunction
+
+  function real uniform();
+    return (real'(rand32()) + 1.0) / 4294967297.0;
+  endfunction
+
+  function bit chance(real p);
+    if (p <= 0.0) return 0;
+    return uniform() < p;
   endfunction
 
   static function void setup_masks();
@@ -91,11 +171,19 @@ class rgl_channel;
     return gray_map(add4(sym, neg4(prev)));
   endfunction
 
+  // everything in the line is lost (retraining); a pending delay change applies
   function void flush();
-    for (int i = 0; i < DEPTH; i++) line_valid[i] = 0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (line_valid[i]) dropped_beats++;
+      line_valid[i] = 0;
+    end
     for (int l = 0; l < TB_LANES; l++) begin
       tx_prev[l] = 0;
       rx_prev[l] = 0;
+    end
+    if (next_delay > 0) begin
+      set_delay(next_delay);
+      next_delay = -1;
     end
   endfunction
 
@@ -110,6 +198,24 @@ class rgl_channel;
   function void set_bit_error_rate(real ber);
     symbol_error_rate = 2.0 * ber;
     symbols_to_error  = -1;
+  endfunction
+
+  // the error mix of the requirements: BER near 1E-6 with DFE and cross-lane
+  // bursts, long enough bursts being uncorrectable
+  function void set_default_errors(real ber = 1.0e-6, real dfe = 2.0e-5, real xlane = 2.0e-4);
+    set_bit_error_rate(ber);
+    dfe_rate   = dfe;
+    xlane_rate = xlane;
+  endfunction
+
+  function void clear_errors();
+    set_bit_error_rate(0.0);
+    dfe_rate = 0.0;
+    xlane_rate = 0.0;
+    uncorr_rate = 0.0;
+    correctable_rate = 0.0;
+    correctable_only = 0;
+    tgt_mode = TGT_NONE;
   endfunction
 
   // a DFE burst of len symbols within one lane of the next beat
@@ -130,6 +236,13 @@ class rgl_channel;
     uncorrectable_pending += n;
   endfunction
 
+  // corrupt the next n flits that match the target
+  function void target(tgt_e mode, int n, int seq = 0);
+    tgt_mode = mode;
+    tgt_left = n;
+    tgt_seq  = seq;
+  endfunction
+
   // one lane carries noise until the given cycle
   function void lane_drop(int lane, longint until_cycle);
     drop_lane  = lane;
@@ -137,45 +250,167 @@ class rgl_channel;
   endfunction
 
   function void slip(ref phy_vec_t sym, input int lane, input int n);
-    sym[128*lane+2*n+:2] = sym[128*lane+2*n+:2] + 2'($urandom_range(1, 3));
+    sym[128*lane+2*n+:2] = sym[128*lane+2*n+:2] + 2'(range(1, 3));
+    slips++;
+  endfunction
+
+  // Two different bytes of one interleave get non-zero errors. The decoder
+  // then sees a two-symbol error: either a syndrome pattern it refuses or a
+  // miscorrection that the CRC catches.
+  function void make_uncorrectable(ref phy_vec_t data);
+    int j, a, b, n;
+    j = range(0, 2);
+    n = (j == 0) ? 86 : 85;
+    a = range(0, n - 1);
+    b = range(0, n - 2);
+    if (b >= a) b++;
+    a = j + 3 * a;
+    b = j + 3 * b;
+    data[128*(a%16)+8*(a/16)+:8] ^= 8'(range(1, 255));
+    data[128*(b%16)+8*(b/16)+:8] ^= 8'(range(1, 255));
+    uncorr_flits++;
+    injected++;
+  endfunction
+
+  // flit byte b at the x16 lane mapping
+  function void flip_byte(ref phy_vec_t data, input int b);
+    data[128*(b%16)+8*(b/16)+:8] ^= 8'(range(1, 255));
+    injected++;
+  endfunction
+
+  // One error event of at most one byte per interleave. A slip at symbol n
+  // corrupts symbols n and n+1 after decoding, so a run of k slips spans k+1
+  // symbols; symbol 63 is never slipped, so the next beat stays clean.
+  // Lane bytes p, p+1, p+2 of one lane are flit bytes 16p+l, +16, +32, which
+  // lie in three different interleaves; adjacent lanes at one byte position
+  // are consecutive flit bytes.
+  function void correctable_event(ref phy_vec_t sym);
+    int kind, lane, start, len, lanes, pos;
+    kind = range(0, 2);
+    case (kind)
+      0: begin  // single slip
+        lane = range(0, TB_LANES - 1);
+        slip(sym, lane, range(0, 62));
+      end
+      1: begin  // DFE burst within 3 lane bytes: k slips span k+1 <= 9 symbols
+        lane  = range(0, TB_LANES - 1);
+        len   = range(2, 8);
+        start = range(0, 63 - len);
+        for (int n = start; n < start + len; n++) slip(sym, lane, n);
+        dfe_bursts++;
+      end
+      default: begin  // cross-lane burst inside one lane byte on up to 3 lanes
+        lanes = range(2, 3);
+        lane  = range(0, TB_LANES - lanes);
+        pos   = range(0, 15);
+        len   = range(1, 3);
+        start = 4 * pos + range(0, 3 - len);
+        for (int l = lane; l < lane + lanes; l++)
+        for (int n = start; n < start + len; n++) slip(sym, l, n);
+        xlane_bursts++;
+      end
+    endcase
+    injected++;
   endfunction
 
   function void apply_errors(ref phy_vec_t sym, input longint cyc);
-    int start, lane;
+    int start, lane, len, lanes;
     if (dfe_lane >= 0) begin
-      start = $urandom_range(0, 63);
+      start = range(0, 63);
       for (int n = start; n < start + dfe_len && n < 64; n++) slip(sym, dfe_lane, n);
       dfe_lane = -1;
       injected++;
+      dfe_bursts++;
     end
     if (burst_first_lane >= 0) begin
-      start = $urandom_range(0, 63);
+      start = range(0, 63);
       for (int l = burst_first_lane; l < burst_first_lane + burst_lanes && l < TB_LANES; l++)
       for (int n = start; n < start + burst_len && n < 64; n++) slip(sym, l, n);
       burst_first_lane = -1;
       injected++;
+      xlane_bursts++;
     end
     if (drop_lane >= 0) begin
       if (cyc < drop_until) begin
-        for (int w = 0; w < 4; w++) sym[128*drop_lane+32*w+:32] = $urandom;
+        for (int w = 0; w < 4; w++) sym[128*drop_lane+32*w+:32] = rand32();
       end else drop_lane = -1;
+    end
+    if (correctable_only) begin
+      if (chance(correctable_rate)) correctable_event(sym);
+      return;
+    end
+    // random DFE bursts, each in one lane
+    if (dfe_rate > 0.0 && chance(dfe_rate * TB_LANES)) begin
+      lane  = range(0, TB_LANES - 1);
+      len   = range(dfe_len_min, dfe_len_max);
+      start = range(0, 63);
+      for (int n = start; n < start + len && n < 64; n++) slip(sym, lane, n);
+      injected++;
+      dfe_bursts++;
+    end
+    // random cross-lane bursts
+    if (xlane_rate > 0.0 && chance(xlane_rate)) begin
+      lanes = range(2, xlane_lanes_max);
+      lane  = range(0, TB_LANES - lanes);
+      len   = range(1, xlane_len_max);
+      start = range(0, 63);
+      for (int l = lane; l < lane + lanes; l++)
+      for (int n = start; n < start + len && n < 64; n++) slip(sym, l, n);
+      injected++;
+      xlane_bursts++;
     end
     if (symbol_error_rate > 0.0) begin
       if (symbols_to_error < 0) symbols_to_error = next_gap();
-      while (symbols_to_error < TB_PHY_BITS / 2) begin
+      while (symbols_to_error < SYMS) begin
         lane = int'(symbols_to_error) / 64;
         slip(sym, lane, int'(symbols_to_error) % 64);
         injected++;
         symbols_to_error += 1 + next_gap();
       end
-      symbols_to_error -= TB_PHY_BITS / 2;
+      symbols_to_error -= SYMS;
     end
   endfunction
 
   function longint next_gap();
-    real u;
-    u = (real'($urandom) + 1.0) / 4294967297.0;
-    return longint'($ln(u) / $ln(1.0 - symbol_error_rate));
+    return longint'($ln(uniform()) / $ln(1.0 - symbol_error_rate));
+  endfunction
+
+  function bit target_hit(const ref phy_vec_t data);
+    flit_t f;
+    rgl_lp_t lp;
+    bit hit;
+    if (tgt_mode == TGT_NONE || tgt_left <= 0) return 0;
+    f   = rgl_flit_codec::destripe(data);
+    lp  = rgl_flit_codec::lp(f);
+    hit = 0;
+    if (lp.count != `RGL_COUNT_INIT) begin
+      case (tgt_mode)
+        TGT_SEQ: hit = lp.count != 0 && lp.count <= TB_PAY_WORDS && lp.seq == tgt_seq;
+        TGT_NAK:
+        hit = lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK;
+        TGT_HELD: hit = lp.msg[`RGL_MSG_KIND] == `RGL_KIND_HELD;
+        TGT_ACK: hit = lp.ack != last_ack;
+        TGT_MID: hit = tx_mid && tx_new;
+        TGT_PFX: hit = tx_new && tx_pfx >= 0;
+        TGT_LP, TGT_BURST3: hit = 1;
+        default: hit = 0;
+      endcase
+      last_ack = lp.ack;
+    end
+    if (hit) begin
+      tgt_left--;
+      tgt_hits++;
+      if (lp.count != 0 && lp.count <= TB_PAY_WORDS) tgt_hit_seq = lp.seq;
+      rgl_report::info($sformatf(
+                       "%s: targeted corruption of a flit (count %0d seq %0d ack %0d message %h)",
+                       name,
+                       lp.count,
+                       lp.seq,
+                       lp.ack,
+                       lp.msg
+                       ));
+    end
+    return hit;
   endfunction
 
   // beat leaving the transmitter in cycle cyc
@@ -188,12 +423,20 @@ class rgl_channel;
     if (!valid) return;
     beats++;
     if (uncorrectable_pending > 0) begin
-      // flit bytes 0 and 3, both in interleave 0, at x16 lane mapping
-      data[0+:8]   = data[0+:8] ^ 8'h5a;
-      data[384+:8] = data[384+:8] ^ 8'hc3;
+      make_uncorrectable(data);
       uncorrectable_pending--;
-      injected++;
-    end
+    end else if (target_hit(data)) begin
+      case (tgt_mode)
+        TGT_PFX: flip_byte(data, 4 * tx_pfx + (range(0, 3) == 0 ? range(1, 3) : 0));
+        TGT_LP:  flip_byte(data, `RGL_LP_BYTE + range(0, 5));
+        TGT_BURST3: begin
+          int b;
+          b = range(0, 253);
+          for (int k = 0; k < 3; k++) flip_byte(data, b + k);
+        end
+        default: make_uncorrectable(data);
+      endcase
+    end else if (chance(uncorr_rate)) make_uncorrectable(data);
     sym = encode(data);
     apply_errors(sym, cyc);
     line[slot] = sym;

@@ -238,6 +238,9 @@ class rgl_env;
     // transmit monitors
     for (int i = 0; i < 2; i++) begin
       model.nop_hist[i][n%4096] = 0;
+      model.last_tx_new[i] = 0;
+      model.last_tx_mid[i] = 0;
+      model.last_tx_pfx[i] = -1;
       if (!rst_drv[i]) continue;
       if (vif[i].s_tx_valid === 1'b1 && vif[i].s_tx_ready === 1'b1) begin
         if (model.tx_state[i] != TXS_ACTIVE && !model.txp[i].open)
@@ -256,6 +259,12 @@ class rgl_env;
     // receive side: beats this cycle on phy_rx
     for (int d = 0; d < 2; d++)
     if (phy.rx_valid[1-d] && rst_drv[1-d]) model.rx_flit(d, phy.rx_data[1-d], n);
+    // what the model saw of each transmitted flit, for targeted corruption
+    for (int i = 0; i < 2; i++) begin
+      phy.ch[i].tx_new = model.last_tx_new[i];
+      phy.ch[i].tx_mid = model.last_tx_mid[i];
+      phy.ch[i].tx_pfx = model.last_tx_pfx[i];
+    end
     phy.sample(n);
 
     // sinks, sources, registers
@@ -333,6 +342,22 @@ class rgl_env;
     r = apb[i].push(1, addr, data, strb);
     apb_wait(r);
     err = r.slverr;
+  endtask
+
+  task read_counter(int i, int idx, output int unsigned v);
+    bit [31:0] d;
+    bit e;
+    apb_read(i, `RGL_REG_CNT_BASE + 4 * idx, d, e);
+    if (e)
+      rgl_report::error($sformatf("%s: PSLVERR reading counter %0d", rgl_ref_model::inst(i), idx));
+    v = d;
+  endtask
+
+  task write_reg(int i, bit [11:0] addr, bit [31:0] data);
+    bit e;
+    apb_write(i, addr, data, 4'hf, e);
+    if (e) rgl_report::error($sformatf("%s: PSLVERR writing %h", rgl_ref_model::inst(i), addr));
+    if (addr == `RGL_REG_HOLD_ROOM) model.hold_room[i] = data[8:0];
   endtask
 
   task expect_reg(int i, bit [11:0] addr, bit [31:0] mask, bit [31:0] value, string what);

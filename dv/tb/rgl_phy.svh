@@ -3,7 +3,8 @@
 // train_cycles cycles; a request during training restarts the count. Beats in
 // the channel are lost when ready drops, and beats sent while it is low are
 // dropped. A lane marked idle by the block reports not ready at once and ready
-// again wake_cycles after the block clears idle.
+// again wake_cycles after the block clears idle. A lane drop makes the lane
+// carry noise until the PHY notices it and retrains both ends.
 class rgl_phy;
   virtual rgl_port_if vif[2];
   rgl_channel ch[2];  // ch[i] carries instance i to the other
@@ -17,6 +18,9 @@ class rgl_phy;
   int trainings;
   bit req_seen;
   longint drop_until[2][TB_LANES];
+  longint retrain_at = -1;  // PHY's own retraining after a lane drop
+  int own_trainings;
+  int requested_trainings;
 
   // beat driven on phy_rx of each instance in the current cycle
   phy_vec_t rx_data[2];
@@ -37,6 +41,9 @@ class rgl_phy;
     train_left = train_cycles;
     ch[0].flush();
     ch[1].flush();
+    // training repairs a dropped lane
+    ch[0].drop_lane = -1;
+    ch[1].drop_lane = -1;
     trainings++;
   endfunction
 
@@ -45,6 +52,13 @@ class rgl_phy;
   function void lane_drop(int d, int lane, longint until_cycle);
     ch[d].lane_drop(lane, until_cycle);
     drop_until[1-d][lane] = until_cycle;
+  endfunction
+
+  // A lane of direction d fails: noise for detect cycles, then the PHY
+  // retrains both ends. The lane is trained again with the others.
+  function void lane_drop_retrain(int d, int lane, longint now, int detect);
+    ch[d].lane_drop(lane, now + detect);
+    retrain_at = now + detect;
   endfunction
 
   // link-up loss on one end, for later tests
@@ -72,6 +86,12 @@ class rgl_phy;
       end
     end
     req_seen = req;
+    if (req) requested_trainings++;
+    if (retrain_at == cyc) begin
+      own_trainings++;
+      retrain_at = -1;
+      req = 1;
+    end
     if (req) retrain_now();
   endfunction
 

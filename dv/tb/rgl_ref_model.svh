@@ -4,6 +4,12 @@
 // queue with each word's accept cycle, and the receive sequence. From those it
 // predicts the used-word count and words of every new flit on phy_tx (the
 // placement rule), the Tx latency and the Rx latency.
+// With errors it also follows replay: every resend must carry the payload
+// region and count of the flit first sent with its number, and the receive
+// sequencer of the specification (release pointer, hold slots, duplicates)
+// decides which flits are delivered on arrival and so keep the fixed Rx
+// latency. Packets are checked once each and in order at m_rx whatever the
+// flits did.
 class rgl_ref_model;
   // knobs
   bit strict    = 1;  // no errors: no resend, no gap, no bad flit
@@ -33,6 +39,39 @@ class rgl_ref_model;
   int rx_exp_seq[2];
   bit rx_unsync[2];  // sequence lost track of until re-init
   rgl_packet last_delivered[2];
+
+  // REPLAY TRACKING, per direction
+  localparam int HOLD_SLOTS = 256;
+  // Held flits leave at one per cycle from the arrival of the missing one, and
+  // a flit that arrives while they leave queues behind them. A flit that
+  // arrives within this many cycles of the end of that backlog may still meet
+  // a pending release in the block, so it is not taken as delivered on arrival.
+  localparam int RELEASE_MARGIN = 6;
+  bit [1887:0] fi_pay[2][TB_SEQ_MOD];
+  bit [5:0] fi_count[2][TB_SEQ_MOD];
+  bit fi_sent[2][TB_SEQ_MOD];
+  int last_resend_seq[2];
+  int resend_cnt[2][TB_SEQ_MOD];  // resends of the current flit with each number
+  bit last_tx_new[2];  // by instance: the flit on phy_tx this cycle
+  bit last_tx_mid[2];
+  int last_tx_pfx[2];  // word of the first prefix in the new flit, -1 if none
+  bit rx_held[2][TB_SEQ_MOD];
+  int rx_held_n[2];
+  int rx_hi[2];  // highest held number
+  longint rx_release_until[2];
+  bit rx_corr[2][TB_SEQ_MOD];  // delivered on arrival after correction
+  int hold_room[2] = '{`RGL_DEF_HOLD_ROOM, `RGL_DEF_HOLD_ROOM};  // by receiving instance
+
+  // SENDER'S ACKNOWLEDGEMENT STATE, by sending instance: the cycle in which
+  // an acknowledgement of each flit takes effect (R4 of the good flit that
+  // carries it), -1 while unacknowledged. A new flit needs its row free in
+  // its share cycle, a resend must not follow its acknowledgement, and a NOP
+  // must not go out while words wait and the window is open. ACK_MARGIN
+  // cycles of slack are allowed on the last two.
+  localparam int ACK_MARGIN = 2;
+  longint tx_acked_at[2][TB_SEQ_MOD];
+  int tx_oldest[2];
+  int st_nop_window_full[2];
 
   // rate window
   longint win_lo = -1;
@@ -77,6 +116,27 @@ class rgl_ref_model;
   int st_win_arrivals[2];
   int st_win_checked[2];
   longint st_win_words[2];
+  // replay statistics; st_tx_naks and st_rx_naks are by instance
+  int st_wrap_resends[2];
+  int st_tx_naks[2];
+  int st_tx_gbn_naks[2];
+  int st_tx_held_msgs[2];
+  int st_rx_naks[2];
+  int st_rx_held[2];
+  int st_rx_dup[2];
+  int st_rx_drop_new[2];
+  int st_rx_released[2];
+  int st_rx_on_arrival[2];
+  int st_rx_corr_eligible[2];
+  int st_rx_corr_checked[2];
+  int st_rx_bad_active[2];
+  int st_rx_corrected_active[2];
+  // acknowledgement sent by the receiving instance of a direction, behind
+  // the newest payload flit that arrived
+  int rx_last_seq[2];
+  longint st_ack_lag_sum[2];
+  int st_ack_lag_n[2];
+  int st_ack_lag_max[2];
 
   function new();
     rgl_flit_codec::setup();
@@ -158,6 +218,15 @@ class rgl_ref_model;
     rx_exp_seq[1-d] = 0;
     rx_unsync[1-d] = 0;
     last_delivered[1-d] = null;
+    last_resend_seq[d] = -1;
+    for (int k = 0; k < TB_SEQ_MOD; k++) begin
+      fi_sent[d][k] = 0;
+      rx_held[d][k] = 0;
+    end
+    rx_held_n[d] = 0;
+    rx_release_until[d] = -1;
+    tx_oldest[d] = 0;
+    for (int k = 0; k < TB_SEQ_MOD; k++) tx_acked_at[d][k] = -1;
     if (seen_init[d]) recovering[d] = 0;
     rgl_report::info($sformatf("%s is active (first non-init flit on phy_tx)", inst(d)));
   endfunction
@@ -208,6 +277,9 @@ class rgl_ref_model;
     f = rgl_flit_codec::destripe(phy);
     lp = rgl_flit_codec::lp(f);
     nop_hist[d][cyc%4096] = 0;
+    last_tx_new[d] = 0;
+    last_tx_mid[d] = 0;
+    last_tx_pfx[d] = -1;
     who = $sformatf("phy_tx of %s", inst(d));
     t1 = cyc - (TB_TX_LATENCY - 1);
 
@@ -244,6 +316,20 @@ class rgl_ref_model;
       return;
     end
     if (tx_state[d] != TXS_ACTIVE) enter_active(d, cyc);
+    if (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK) begin
+      st_tx_naks[d]++;
+      if (lp.msg[`RGL_NAK_GBN]) st_tx_gbn_naks[d]++;
+    end
+    if (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_HELD) st_tx_held_msgs[d]++;
+    begin
+      int lag;
+      lag = (rx_last_seq[1-d] + 1 - lp.ack + TB_SEQ_MOD) % TB_SEQ_MOD;
+      if (lag < `RGL_SEQ_HALF) begin
+        st_ack_lag_sum[1-d] += lag;
+        st_ack_lag_n[1-d]++;
+        if (lag > st_ack_lag_max[1-d]) st_ack_lag_max[1-d] = lag;
+      end
+    end
 
     a = available(d, t1);
     exp_n = (a < TB_PAY_WORDS) ? a : TB_PAY_WORDS;
@@ -258,6 +344,7 @@ class rgl_ref_model;
         rgl_report::error($sformatf("%s: NOP flit with non-zero word %0d", who, w));
         break;
       end
+      if (!strict && exp_n > 0) nop_window_check(d, t1, a, who);
       if (strict && exp_n > 0) begin
         rgl_report::error($sformatf(
                           "%s: NOP sent while %0d words were queued for its slot (share cycle %0d)%s",
@@ -283,12 +370,21 @@ class rgl_ref_model;
                           lp.seq,
                           tx_next_seq[d]
                           ));
+      check_resend(d, f, lp, who, t1);
       return;
     end
 
     // NEW FLIT: placement rule
     st_tx_new[d]++;
     st_tx_new_since_reset[d]++;
+    last_tx_new[d] = 1;
+    last_tx_mid[d] = 1;
+    window_check(d, lp.seq, t1, who);
+    tx_acked_at[d][lp.seq] = -1;
+    fi_pay[d][lp.seq] = f[1887:0];
+    fi_count[d][lp.seq] = lp.count;
+    fi_sent[d][lp.seq] = 1;
+    resend_cnt[d][lp.seq] = 0;
     if (lp.count != exp_n) begin
       if (lp.count < exp_n)
         rgl_report::error($sformatf(
@@ -338,6 +434,8 @@ class rgl_ref_model;
                             ));
         bad_words++;
       end
+      if (q_pfx[d][w]) last_tx_mid[d] = 0;
+      if (q_pfx[d][w] && last_tx_pfx[d] < 0) last_tx_pfx[d] = w;
       if (q_pfx[d][w]) begin
         if (got[`RGL_PFX_POOL] && q_pkt[d][w].cls == `RGL_CLASS_NP)
           rgl_report::error($sformatf(
@@ -364,6 +462,127 @@ class rgl_ref_model;
       void'(q_acc[d].pop_front());
     end
     tx_next_seq[d] = (tx_next_seq[d] + 1) % TB_SEQ_MOD;
+  endfunction
+
+  // a resend carries the payload region and count first sent with its number
+  function void check_resend(int d, const ref flit_t f, input rgl_lp_t lp, input string who,
+                             input longint t1);
+    int dst;
+    if (tx_acked_at[d][lp.seq] >= 0 && tx_acked_at[d][lp.seq] <= t1 - ACK_MARGIN)
+      rgl_report::error($sformatf(
+                        "%s: resend of sequence %0d in share cycle %0d, acknowledged in cycle %0d",
+                        who,
+                        lp.seq,
+                        t1,
+                        tx_acked_at[d][lp.seq]
+                        ));
+    dst = (tx_next_seq[d] - lp.seq + TB_SEQ_MOD) % TB_SEQ_MOD;
+    if (!fi_sent[d][lp.seq] || dst == 0 || dst >= `RGL_SEQ_HALF) begin
+      rgl_report::error($sformatf(
+                        "%s: resend of sequence %0d, which is not in the window (next new %0d)",
+                        who,
+                        lp.seq,
+                        tx_next_seq[d]
+                        ));
+      return;
+    end
+    if (lp.count != fi_count[d][lp.seq])
+      rgl_report::error($sformatf(
+                        "%s: resend of sequence %0d has count %0d, first sent with %0d",
+                        who,
+                        lp.seq,
+                        lp.count,
+                        fi_count[d][lp.seq]
+                        ));
+    else if (f[1887:0] != fi_pay[d][lp.seq])
+      rgl_report::error($sformatf(
+                        "%s: resend of sequence %0d has a payload region that differs from the first copy",
+                        who,
+                        lp.seq
+                        ));
+    if (last_resend_seq[d] == TB_SEQ_MOD - 1 && lp.seq == 0) begin
+      st_wrap_resends[d]++;
+      rgl_report::info($sformatf("%s: resends run from 1023 on to 0", who));
+    end
+    last_resend_seq[d] = lp.seq;
+    resend_cnt[d][lp.seq]++;
+  endfunction
+
+  // the row of a new flit is free in its share cycle: the flit one row
+  // count earlier is acknowledged, or was read for a resend (side store)
+  function void window_check(int d, int s, longint t1, string who);
+    int prev;
+    prev = (s - HOLD_SLOTS + TB_SEQ_MOD) % TB_SEQ_MOD;
+    if (fi_sent[d][prev] && (tx_acked_at[d][prev] < 0 || tx_acked_at[d][prev] > t1) &&
+        resend_cnt[d][prev] == 0)
+      rgl_report::error($sformatf(
+                        "%s: new flit %0d in share cycle %0d while the row of flit %0d is in use (acknowledged in cycle %0d)",
+                        who,
+                        s,
+                        t1,
+                        prev,
+                        tx_acked_at[d][prev]
+                        ));
+    if ((s - tx_oldest[d] + TB_SEQ_MOD) % TB_SEQ_MOD >= `RGL_SEQ_HALF)
+      rgl_report::error($sformatf(
+                        "%s: new flit %0d with the oldest unacknowledged at %0d (span of 512 or more)",
+                        who,
+                        s,
+                        tx_oldest[d]
+                        ));
+  endfunction
+
+  // A NOP while words wait: only a full window explains it, because a
+  // pending resend would have taken the slot.
+  function void nop_window_check(int d, longint t1, int a, string who);
+    int prev;
+    bit row_free, span_ok;
+    prev = (tx_next_seq[d] - HOLD_SLOTS + TB_SEQ_MOD) % TB_SEQ_MOD;
+    // a resent flit that is not acknowledged may still hold its row, as the
+    // side store has only two entries
+    row_free = !fi_sent[d][prev] ||
+        (tx_acked_at[d][prev] >= 0 && tx_acked_at[d][prev] <= t1 - ACK_MARGIN);
+    span_ok = (tx_next_seq[d] - tx_oldest[d] + TB_SEQ_MOD) % TB_SEQ_MOD < `RGL_SEQ_HALF - 1;
+    if (row_free && span_ok)
+      rgl_report::error($sformatf(
+                        "%s: NOP in share cycle %0d while %0d words wait and the window is open (row of flit %0d acknowledged in cycle %0d, oldest unacknowledged %0d, next %0d)",
+                        who,
+                        t1,
+                        a,
+                        prev,
+                        tx_acked_at[d][prev],
+                        tx_oldest[d],
+                        tx_next_seq[d]
+                        ));
+    else st_nop_window_full[d]++;
+  endfunction
+
+  // cumulative acknowledgement a for the flits of sender s, in effect in e
+  function void tx_ack(int s, int a, longint e);
+    int span, k, q;
+    span = (tx_next_seq[s] - tx_oldest[s] + TB_SEQ_MOD) % TB_SEQ_MOD;
+    k = (a - tx_oldest[s] + TB_SEQ_MOD) % TB_SEQ_MOD;
+    if (k > span) return;
+    for (int j = 0; j < k; j++) begin
+      q = (tx_oldest[s] + j) % TB_SEQ_MOD;
+      if (tx_acked_at[s][q] < 0) tx_acked_at[s][q] = e;
+    end
+    tx_oldest[s] = a;
+    while (tx_oldest[s] != tx_next_seq[s] && tx_acked_at[s][tx_oldest[s]] >= 0)
+    tx_oldest[s] = (tx_oldest[s] + 1) % TB_SEQ_MOD;
+  endfunction
+
+  // held range (missing m, highest h) for the flits of sender s
+  function void tx_held(int s, int m, int h, longint e);
+    int span, km, kh, q;
+    span = (tx_next_seq[s] - tx_oldest[s] + TB_SEQ_MOD) % TB_SEQ_MOD;
+    km   = (m - tx_oldest[s] + TB_SEQ_MOD) % TB_SEQ_MOD;
+    kh   = (h - tx_oldest[s] + TB_SEQ_MOD) % TB_SEQ_MOD;
+    if (km > span || kh >= span || kh < km) return;
+    for (int j = km + 1; j <= kh; j++) begin
+      q = (tx_oldest[s] + j) % TB_SEQ_MOD;
+      if (tx_acked_at[s][q] < 0) tx_acked_at[s][q] = e;
+    end
   endfunction
 
   function bit [15:0] limit_at(int d, int sel, longint t);
@@ -463,35 +682,103 @@ class rgl_ref_model;
     good = rgl_flit_codec::decode(f, ncorr);
     if (!good) begin
       st_rx_bad[d]++;
+      if (tx_state[r] == TXS_ACTIVE) st_rx_bad_active[d]++;
       if (strict)
         rgl_report::error($sformatf("phy_rx of %s: bad flit in a run without errors", inst(r)));
       return;
     end
     st_rx_good[d]++;
     if (ncorr != 0) st_rx_corrected[d]++;
+    if (ncorr != 0 && tx_state[r] == TXS_ACTIVE) st_rx_corrected_active[d]++;
     lp = rgl_flit_codec::lp(f);
     if (lp.count != `RGL_COUNT_INIT && lp.count <= TB_PAY_WORDS) credit_update(r, lp.msg, cyc);
-    if (lp.count != `RGL_COUNT_INIT && lp.count <= TB_PAY_WORDS && tx_state[r] == TXS_ACTIVE)
+    if (lp.count != `RGL_COUNT_INIT && lp.count <= TB_PAY_WORDS && tx_state[r] == TXS_ACTIVE) begin
       st_rx_good_active_since_reset[d]++;
+      if (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK)
+        st_rx_naks[r]++;
+      if (!recovering[r]) begin
+        tx_ack(r, lp.ack, cyc + 4);
+        if (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_HELD)
+          tx_held(r, lp.msg[`RGL_HELD_MISSING], lp.msg[`RGL_HELD_HIGH], cyc + 4);
+      end
+    end
     if (lp.count == 0 || lp.count > TB_PAY_WORDS) return;
     if (tx_state[r] != TXS_ACTIVE || rx_unsync[d]) return;
-    if (lp.seq != rx_exp_seq[d]) begin
-      if (strict)
-        rgl_report::error(
-            $sformatf(
-            "phy_rx of %s: flit seq %0d arrived, expected %0d", inst(r), lp.seq, rx_exp_seq[d]));
-      // held and released flits are not followed: no Rx latency checks until re-init
+    if (strict && lp.seq != rx_exp_seq[d])
+      rgl_report::error(
+          $sformatf(
+          "phy_rx of %s: flit seq %0d arrived, expected %0d", inst(r), lp.seq, rx_exp_seq[d]));
+    rx_sequence(d, lp.seq, ncorr != 0, cyc);
+  endfunction
+
+  // RECEIVE SEQUENCER of the specification, for one good payload flit
+  function void rx_sequence(int d, int s, bit corrected, longint cyc);
+    int dst, hi_dist, free, k;
+    bit on_arrival, fills;
+    dst = (s - rx_exp_seq[d] + TB_SEQ_MOD) % TB_SEQ_MOD;
+    if (dst < `RGL_SEQ_HALF && (s - rx_last_seq[d] + TB_SEQ_MOD) % TB_SEQ_MOD < `RGL_SEQ_HALF)
+      rx_last_seq[d] = s;
+    if (dst == 0) begin
+      on_arrival = rx_held_n[d] == 0 && cyc > rx_release_until[d] + RELEASE_MARGIN;
+      rx_deliver(d, s, cyc, on_arrival, corrected);
+      k = 0;
+      while (rx_held[d][rx_exp_seq[d]]) begin
+        rx_held[d][rx_exp_seq[d]] = 0;
+        rx_held_n[d]--;
+        rx_deliver(d, rx_exp_seq[d], cyc, 0, 0);
+        st_rx_released[d]++;
+        k++;
+      end
+      // end of the release backlog at one flit per cycle
+      if (k > 0 || !on_arrival)
+        rx_release_until[d] = (rx_release_until[d] > cyc ? rx_release_until[d] : cyc) + k +
+            (on_arrival ? 0 : 1);
+      return;
+    end
+    if (dst >= `RGL_SEQ_HALF || rx_held[d][s]) begin
+      st_rx_dup[d]++;
+      return;
+    end
+    if (dst >= HOLD_SLOTS) begin
+      st_rx_drop_new[d]++;
+      return;
+    end
+    hi_dist = rx_held_n[d] ? (rx_hi[d] - rx_exp_seq[d] + TB_SEQ_MOD) % TB_SEQ_MOD : 0;
+    fills = rx_held_n[d] != 0 && dst < hi_dist;
+    free = HOLD_SLOTS - rx_held_n[d];
+    if (!fills && free < hold_room[1-d] + 4 && free >= hold_room[1-d] - 4) begin
+      // the block's free count may lag the model's by releases in progress
+      rgl_report::info($sformatf(
+                       "phy_rx of %s: %0d hold slots free near HOLD_ROOM %0d, replay no longer followed flit by flit",
+                       inst(
+                           1 - d
+                       ),
+                       free,
+                       hold_room[1-d]
+                       ));
       rx_unsync[d] = 1;
       return;
     end
+    if (fills || free >= hold_room[1-d]) begin
+      rx_held[d][s] = 1;
+      rx_held_n[d]++;
+      st_rx_held[d]++;
+      if (!fills) rx_hi[d] = s;
+    end else st_rx_drop_new[d]++;
+  endfunction
+
+  function void rx_deliver(int d, int s, longint cyc, bit on_arrival, bit corrected);
     rx_exp_seq[d] = (rx_exp_seq[d] + 1) % TB_SEQ_MOD;
     st_rx_payload[d]++;
     st_rx_payload_since_reset[d]++;
     if (cyc >= win_lo && cyc < win_hi) st_win_arrivals[d]++;
-    if (fi_body[d][lp.seq] && fi_pkt[d][lp.seq] != null) begin
-      fi_pkt[d][lp.seq].chk_off.push_back(fi_off[d][lp.seq]);
-      fi_pkt[d][lp.seq].chk_r0.push_back(cyc);
-      fi_pkt[d][lp.seq].chk_seq.push_back(lp.seq);
+    rx_corr[d][s] = corrected;
+    if (on_arrival) st_rx_on_arrival[d]++;
+    if (on_arrival && fi_body[d][s] && fi_pkt[d][s] != null) begin
+      if (corrected) st_rx_corr_eligible[d]++;
+      fi_pkt[d][s].chk_off.push_back(fi_off[d][s]);
+      fi_pkt[d][s].chk_r0.push_back(cyc);
+      fi_pkt[d][s].chk_seq.push_back(s);
     end
   endfunction
 
@@ -596,6 +883,7 @@ class rgl_ref_model;
                             ));
         else begin
           st_rx_checked[d]++;
+          if (rx_corr[d][e.chk_seq[k]]) st_rx_corr_checked[d]++;
           if (r0 >= win_lo && r0 < win_hi) st_win_checked[d]++;
         end
       end else st_rx_skipped[d]++;

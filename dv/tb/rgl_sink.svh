@@ -25,6 +25,8 @@ class rgl_sink;
   longint held_since;
   int np_early;  // pulses given in the cycle of the last word
   int np_same_cycle_pct = 25;
+  int np_budget = -1;  // pulses still allowed, -1 without limit
+  rgl_txn_client client;  // set: requests are stored and released by the client
 
   function new(string name, virtual rgl_port_if vif, int dir);
     this.name = name;
@@ -96,6 +98,7 @@ class rgl_sink;
     rgl_beat_t b;
     longint due;
     got_q.delete();
+    if (client != null) client.service(cyc + 1);
     if (vif.rst_n !== 1'b1) begin
       parser.reset();
       np_due.delete();
@@ -123,6 +126,12 @@ class rgl_sink;
     foreach (parser.done_q[k]) begin
       got_q.push_back(parser.done_q[k]);
       if (!parser.done_q[k].aborted) words += parser.done_q[k].len;
+      if (client != null) begin
+        if (parser.done_q[k].aborted) continue;
+        if (parser.done_q[k].cls == `RGL_CLASS_NP) client.request_taken(parser.done_q[k], cyc);
+        else if (parser.done_q[k].cls == `RGL_CLASS_CPL) client.completion_taken();
+        continue;
+      end
       if (!parser.done_q[k].aborted && parser.done_q[k].cls == `RGL_CLASS_NP && np_early > 0)
         np_early--;
       else if (!parser.done_q[k].aborted && parser.done_q[k].cls == `RGL_CLASS_NP) begin
@@ -135,18 +144,41 @@ class rgl_sink;
 
   // drive cycle cyc
   function void drive(longint cyc, output bit ready);
+    if (client != null) begin
+      drive_client(ready);
+      return;
+    end
     ready = always_ready ? 1'b1 : ($urandom_range(99) < ready_pct);
     vif.m_rx_ready = ready;
-    if (vif.rst_n === 1'b1 && ready && vif.m_rx_valid === 1'b1 && (np_due.size() == 0 || np_due[0] > cyc) &&
+    if (np_budget != 0 && vif.rst_n === 1'b1 && ready && vif.m_rx_valid === 1'b1 && (np_due.size() == 0 || np_due[0] > cyc) &&
         $urandom_range(
             99
         ) < np_same_cycle_pct && np_ends_in_beat() != 0) begin
       // release in the cycle the last word is taken
       np_early++;
+      if (np_budget > 0) np_budget--;
       vif.m_rx_np_done = 1'b1;
       np_pulses++;
-    end else if (np_due.size() != 0 && np_due[0] <= cyc) begin
+    end else if (np_due.size() != 0 && np_due[0] <= cyc && np_budget != 0) begin
       void'(np_due.pop_front());
+      if (np_budget > 0) np_budget--;
+      vif.m_rx_np_done = 1'b1;
+      np_pulses++;
+    end else vif.m_rx_np_done = 1'b0;
+  endfunction
+
+  // client mode: ready while the requests that the presented beat ends fit
+  // in the store, one release pulse per accepted completion
+  function void drive_client(output bit ready);
+    int n;
+    n = 0;
+    if (vif.rst_n === 1'b1 && vif.m_rx_valid === 1'b1 && !unknown_ctrl()) n = np_ends_in_beat();
+    ready = (client.store_cap - client.stored >= n);
+    if (!ready) client.store_stalls++;
+    vif.m_rx_ready = ready;
+    if (vif.rst_n === 1'b1 && client.release_pending > 0) begin
+      client.release_pending--;
+      client.np_released++;
       vif.m_rx_np_done = 1'b1;
       np_pulses++;
     end else vif.m_rx_np_done = 1'b0;

@@ -1,3 +1,119 @@
+// TRANSACTION CLIENT
+// Shared by the source and sink of one instance in the request/completion
+// mode: it issues reads (non-posted) up to a tag limit, stores the partner's
+// requests up to store_cap, answers each with a completion and releases the
+// request on m_rx_np_done once that completion is accepted on s_tx.
+class rgl_txn_client;
+  int store_cap = 64;
+  int tags = 64;
+  int reads_left;
+  int writes_left;
+  int unsigned read_len_max = 4;
+  int unsigned write_len_max = 64;
+  int unsigned cpl_len_max = 32;
+  int service_max = 0;  // cycles a request waits for its completion, drawn up to this
+  rgl_packet cq[3][$];  // packets to send, per class
+  rgl_packet cpl_wait[$];
+  longint cpl_due[$];
+  int stored;  // requests taken from m_rx, completion not yet accepted
+  int outstanding;  // reads issued, completion not yet received
+  int release_pending;  // m_rx_np_done pulses owed
+  // statistics
+  int reads_issued;
+  int np_taken;
+  int np_released;
+  int cpl_sent;
+  int cpl_received;
+  int max_stored;
+  int max_outstanding;
+  longint store_stalls;  // cycles m_rx_ready was low for lack of request space
+
+  function rgl_packet make(bit [1:0] cls, int unsigned len);
+    rgl_packet p;
+    p = new();
+    p.cls = cls;
+    p.len = len;
+    p.fill(len);
+    return p;
+  endfunction
+
+  // new reads and writes, called before each beat is built
+  function void refill();
+    while (reads_left > 0 && outstanding < tags && cq[`RGL_CLASS_NP].size() < 16) begin
+      cq[`RGL_CLASS_NP].push_back(make(`RGL_CLASS_NP, $urandom_range(1, read_len_max)));
+      reads_left--;
+      outstanding++;
+      reads_issued++;
+      if (outstanding > max_outstanding) max_outstanding = outstanding;
+    end
+    while (writes_left > 0 && cq[`RGL_CLASS_P].size() < 4) begin
+      cq[`RGL_CLASS_P].push_back(make(`RGL_CLASS_P, $urandom_range(1, write_len_max)));
+      writes_left--;
+    end
+  endfunction
+
+  // a request taken from m_rx: store it and queue its completion after the
+  // service time
+  function void request_taken(rgl_packet r, longint cyc);
+    int unsigned n;
+    stored++;
+    np_taken++;
+    if (stored > max_stored) max_stored = stored;
+    if (stored > store_cap)
+      rgl_report::error($sformatf(
+                        "client store holds %0d requests (room for %0d)", stored, store_cap));
+    n = (r.data[0] % cpl_len_max) + 1;
+    cpl_wait.push_back(make(`RGL_CLASS_CPL, n));
+    cpl_due.push_back(cyc + ((service_max > 0) ? $urandom_range(service_max) : 0));
+  endfunction
+
+  // completions whose service time is over join the class queue in order
+  function void service(longint cyc);
+    while (cpl_due.size() != 0 && cpl_due[0] <= cyc) begin
+      cq[`RGL_CLASS_CPL].push_back(cpl_wait.pop_front());
+      void'(cpl_due.pop_front());
+    end
+  endfunction
+
+  function void completion_taken();
+    cpl_received++;
+    if (outstanding == 0) rgl_report::error("completion received with no read outstanding");
+    else outstanding--;
+  endfunction
+
+  // a packet of this client accepted on s_tx
+  function void accepted(bit [1:0] cls);
+    if (cls == `RGL_CLASS_CPL) begin
+      stored--;
+      cpl_sent++;
+      release_pending++;
+    end
+  endfunction
+
+  function bit done();
+    return reads_left == 0 && writes_left == 0 && outstanding == 0 && stored == 0 &&
+        release_pending == 0 && cq[0].size() == 0 && cq[1].size() == 0 && cq[2].size() == 0 &&
+        cpl_wait.size() == 0;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "reads left %0d issued %0d outstanding %0d, requests stored %0d (max %0d), completions sent %0d received %0d, releases owed %0d, queued P/NP/CPL %0d/%0d/%0d",
+        reads_left,
+        reads_issued,
+        outstanding,
+        stored,
+        max_stored,
+        cpl_sent,
+        cpl_received,
+        release_pending,
+        cq[0].size(),
+        cq[1].size(),
+        cq[2].size()
+    );
+  endfunction
+endclass
+
 // TRANSACTION-LAYER SOURCE
 // Drives s_tx with random packets in the segment format. A beat is built in
 // the drive phase from the credit flags of the current cycle and held
@@ -16,6 +132,11 @@ class rgl_source;
   int unsigned len_max = 256;
   bit [2:0] class_mask = 3'b111;
   bit force_next;  // offer a beat in the next cycle whatever the flags
+  int pause_open_pct = 0;  // idle cycles after a beat that leaves a packet open
+  int pause_len_max = 1;
+  int zero_pct = -1;  // share of zero body words, -1 keeps the packet default
+  int unsigned np_len_max = 0;  // non-zero: shorter non-posted bodies
+  rgl_txn_client client;  // set: packets come from the client's class queues
 
   // committed state
   bit open;
@@ -36,6 +157,10 @@ class rgl_source;
   bit [2:0] p_classes;  // classes started in the beat
   longint p_since;
   bit [2:0] p_flags;  // flags the beat was built with
+  int p_cnt[3];  // client mode: packets taken per class queue
+  bit [1:0] p_pick[$];
+  int pause_left;
+  int pauses;  // pauses inside a packet
 
   function new(string name, virtual rgl_port_if vif);
     this.name = name;
@@ -43,6 +168,7 @@ class rgl_source;
   endfunction
 
   function void reset_state();
+    pause_left = 0;
     open = 0;
     cur = null;
     sent = 0;
@@ -62,9 +188,14 @@ class rgl_source;
       p = new();
       p.len_min = len_min;
       p.len_max = len_max;
+      if (zero_pct >= 0) p.zero_pct = zero_pct;
       if (!p.randomize()) begin
         rgl_report::error($sformatf("%s: packet randomize failed", name));
         return null;
+      end
+      if (np_len_max > 0 && p.cls == `RGL_CLASS_NP && p.len > np_len_max) begin
+        p.len = $urandom_range(1, np_len_max);
+        p.fill(p.len);
       end
       next_q.push_back(p);
       generated++;
@@ -78,7 +209,21 @@ class rgl_source;
     if (allowed[p.cls]) return 1;
     for (int c = 0; c < 3; c++) if (allowed[c]) choices.push_back(c);
     p.cls = 2'(choices[$urandom_range(choices.size()-1)]);
+    if (np_len_max > 0 && p.cls == `RGL_CLASS_NP && p.len > np_len_max) begin
+      p.len = $urandom_range(1, np_len_max);
+      p.fill(p.len);
+    end
     return 1;
+  endfunction
+
+  // client mode: next packet of a class whose flag is set, rotating
+  int rr;
+  function rgl_packet client_next(bit [2:0] allowed, output int c);
+    for (int k = 0; k < 3; k++) begin
+      c = (rr + k) % 3;
+      if (allowed[c] && client.cq[c].size() > p_cnt[c]) return client.cq[c][p_cnt[c]];
+    end
+    return null;
   endfunction
 
   function void put_words(int s, int pos, rgl_packet p, int from, int n);
@@ -91,6 +236,8 @@ class rgl_source;
     rgl_packet p, q;
     int sw;
     bit [2:0] allowed;
+    bit ok;
+    int qc;
 
     beat = '{default: '0};
     o = open;
@@ -98,6 +245,9 @@ class rgl_source;
     sw = sent;
     p_used = 0;
     p_classes = 0;
+    p_cnt = '{0, 0, 0};
+    p_pick.delete();
+    if (client != null) client.refill();
     allowed = flags & class_mask;
     nseg_lim = ($urandom_range(99) < partial_pct) ? $urandom_range(1, TB_SEGS) : TB_SEGS;
     trunc = ($urandom_range(99) < partial_pct);
@@ -128,13 +278,21 @@ class rgl_source;
 
       // START A PACKET
       if (!done && !o && pos < 8) begin
-        q = peek(p_used);
-        if (q != null && pick_class(
-                q, allowed
-            ) && (pos == 0 || q.len > 8 - pos) && (pos == 0 || $urandom_range(
+        if (client != null) begin
+          q  = client_next(allowed, qc);
+          ok = (q != null);
+        end else begin
+          q  = peek(p_used);
+          ok = (q != null && pick_class(q, allowed));
+        end
+        if (ok && (pos == 0 || q.len > 8 - pos) && (pos == 0 || $urandom_range(
                 99
             ) < offset_start_pct)) begin
           p_used++;
+          if (client != null) begin
+            p_cnt[qc]++;
+            p_pick.push_back(2'(qc));
+          end
           p_classes[q.cls] = 1;
           beat.start[s] = 1;
           beat.offset[3*s+:3] = 3'(pos);
@@ -178,10 +336,20 @@ class rgl_source;
     open = p_open;
     cur  = p_open ? p_cur : null;
     sent = p_sent;
-    for (int k = 0; k < p_used; k++) void'(next_q.pop_front());
+    if (client != null) begin
+      foreach (p_pick[k]) begin
+        void'(client.cq[p_pick[k]].pop_front());
+        client.accepted(p_pick[k]);
+      end
+      if (p_pick.size() != 0) rr = (rr + 1) % 3;
+    end else for (int k = 0; k < p_used; k++) void'(next_q.pop_front());
     started += p_used;
     accepted_beats++;
     presenting = 0;
+    if (pause_open_pct > 0 && open && $urandom_range(99) < pause_open_pct) begin
+      pause_left = $urandom_range(1, pause_len_max);
+      pauses++;
+    end
   endfunction
 
   // values of cycle cyc
@@ -217,6 +385,8 @@ class rgl_source;
         build(3'b111);
         p_flags = 3'b000;
         p_since = cyc;
+      end else if (!presenting && open && pause_left > 0) begin
+        pause_left--;
       end else if (!presenting && (enable || open) && $urandom_range(99) >= gap_pct) begin
         build(flags);
         p_flags = flags;

@@ -31,6 +31,31 @@ class rgl_tests extends rgl_env;
       "reset_b_mid_traffic": test_reset_mid(1, delay);
       "apb_after_reset": test_apb_after_reset(delay);
       "tb_selftest": test_selftest();
+      "fec_correctable": test_fec_correctable();
+      "ber_default": test_ber_default();
+      "replay_uncorrectable": test_replay_uncorrectable();
+      "goodput": test_goodput();
+      "lane_drop_retrain": test_lane_drop_retrain();
+      "retrain_beats_lost": test_retrain_beats_lost();
+      "nak_resend_in_flight": test_nak_resend_in_flight();
+      "wrap_in_gbn": test_wrap_in_gbn();
+      "lp_carrier_loss": test_lp_carrier_loss();
+      "mid_flit_resend": test_mid_flit_resend();
+      "double_loss_gbn": test_double_loss_gbn();
+      "channel_selftest": test_channel_selftest();
+      "replay_limit_retrain": test_replay_limit_retrain();
+      "error_mix": test_error_mix();
+      "fec_directed": test_fec_directed();
+      "review_hold_distance": test_review_hold_distance();
+      "review_reset_idle": test_review_reset_idle();
+      "review_mid_packet_pause": test_review_mid_packet_pause();
+      "review_flag_wait": test_review_flag_wait();
+      "review_np_deadlock": test_review_np_deadlock();
+      "review_init_in_flight": test_review_init_in_flight();
+      "credits_stalled_consumer": test_credits_stalled_consumer();
+      "credits_np_exhausted": test_credits_np_exhausted();
+      "review_init_lost_answers": test_review_init_lost_answers();
+      "review_np_store_at_pool": test_review_np_deadlock(1);
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -347,4 +372,6 @@ class rgl_tests extends rgl_env;
         ));
   endtask
 
+  `include "rgl_tests_errors.svh"
+  `include "rgl_tests_review.svh"
 endclass
