@@ -79,7 +79,9 @@ module rgl_rx_sequencer #(
   // RELEASE READ
   wire [SLOT_W-1:0] rel_slot = rel_reg[SLOT_W-1:0];
   wire rd_ready;
-  wire rd_issue = active & slot_valid_reg[rel_slot] & (slot_seq_reg[rel_slot] == rel_reg) & rd_ready;
+  wire rel_held = slot_valid_reg[rel_slot] & (slot_seq_reg[rel_slot] == rel_reg);
+  wire rel_missing = ~rel_held;
+  wire rd_issue = active & rel_held & rd_ready;
 
   // R2 UNPACKER INPUT
   wire [DATA_W-1:0] hold_rdata;
@@ -151,7 +153,8 @@ module rgl_rx_sequencer #(
   reg msg_gbn_reg;
   reg msg_nak_reg;
 
-  wire [SEQ_W-1:0] rel_next = rel_reg + {{(SEQ_W - 1) {1'b0}}, rd_issue | deliver_now};
+  wire rel_step = rd_issue | deliver_now;
+  wire [SEQ_W-1:0] rel_next = rel_reg + {{(SEQ_W - 1) {1'b0}}, rel_step};
   wire [SEQ_W-1:0] nak_ptr_dist = nak_ptr_reg - rel_reg;
   wire [SEQ_W-1:0] nak_lim_dist = nak_lim_reg - rel_reg;
   wire nak_ptr_behind = nak_ptr_dist[SEQ_W-1];
@@ -159,8 +162,10 @@ module rgl_rx_sequencer #(
   wire [SEQ_W-1:0] nak_ptr_now = nak_ptr_behind ? rel_reg : nak_ptr_reg;
   wire [SEQ_W-1:0] nak_lim_now = nak_lim_behind ? rel_reg : nak_lim_reg;
   wire nak_due = nak_ptr_now != nak_lim_now;
-  wire [SLOT_W-1:0] nak_slot = nak_ptr_now[SLOT_W-1:0];
-  wire nak_held = slot_valid_reg[nak_slot] & (slot_seq_reg[nak_slot] == nak_ptr_now);
+  // both candidates looked up in parallel, selected after the compare
+  wire [SLOT_W-1:0] nak_slot = nak_ptr_reg[SLOT_W-1:0];
+  wire ptr_held = slot_valid_reg[nak_slot] & (slot_seq_reg[nak_slot] == nak_ptr_reg);
+  wire nak_held = nak_ptr_behind ? rel_held : ptr_held;
   wire gap_open = busy | nak_due | gbn_out_reg | gbn_pend_reg;
   wire retry_due = gap_open & (retry_reg >= nak_retry) & (nak_retry != 16'd0);
 
@@ -168,10 +173,17 @@ module rgl_rx_sequencer #(
   wire [SEQ_W-1:0] run_dist = run_reg - rel_reg;
   wire run_behind = run_dist[SEQ_W-1] | (run_dist == {SEQ_W{1'b0}});
   wire [SEQ_W-1:0] run_base = run_behind ? rel_reg : run_reg;
-  wire [SEQ_W-1:0] run_probe = run_base + 1'b1;
-  wire run_more = slot_valid_reg[run_probe[SLOT_W-1:0]] &
-      (slot_seq_reg[run_probe[SLOT_W-1:0]] == run_probe);
-  wire rel_missing = ~(slot_valid_reg[rel_slot] & (slot_seq_reg[rel_slot] == rel_reg));
+  // both probes looked up in parallel, selected after the compare
+  wire [SEQ_W-1:0] rel_probe = rel_reg + 1'b1;
+  wire [SEQ_W-1:0] end_probe = run_reg + 1'b1;
+  wire [SLOT_W-1:0] rel_probe_slot = rel_probe[SLOT_W-1:0];
+  wire [SLOT_W-1:0] end_probe_slot = end_probe[SLOT_W-1:0];
+  wire rel_probe_held = slot_valid_reg[rel_probe_slot] &
+      (slot_seq_reg[rel_probe_slot] == rel_probe);
+  wire end_probe_held = slot_valid_reg[end_probe_slot] &
+      (slot_seq_reg[end_probe_slot] == end_probe);
+  wire [SEQ_W-1:0] run_probe = run_behind ? rel_probe : end_probe;
+  wire run_more = run_behind ? rel_probe_held : end_probe_held;
   wire held_ready = active & ~run_behind & rel_missing & (rp_reg == rel_reg) & ~rd_r2_reg &
       (repeat_reg >= held_repeat);
 
@@ -261,7 +273,7 @@ module rgl_rx_sequencer #(
       run_reg <= run_more ? run_probe : run_base;
 
       // timers
-      if (!gap_open || rel_next != rel_reg || retry_due) retry_reg <= 16'd0;
+      if (!gap_open || rel_step || retry_due) retry_reg <= 16'd0;
       else retry_reg <= retry_reg + 1'b1;
       if (load_held) repeat_reg <= 8'd0;
       else if (repeat_reg != 8'hff) repeat_reg <= repeat_reg + 1'b1;

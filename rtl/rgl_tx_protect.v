@@ -163,7 +163,11 @@ module rgl_tx_protect #(
 
   // CRC AND PARITY COMPLETION
   // Both codes are linear, so the payload terms are advanced by small constant trees over
-  // the link payload and the CRC bytes.
+  // the link payload and the CRC bytes. The tail parity is one constant matrix over the
+  // CRC term and the link payload, not the CRC tree then the parity tree: the replayed
+  // CRC term arrives late.
+  localparam COMP_W = 64 + `RGL_LP_W;
+
   wire [63:0] crc;
   wire [63:0] crc_field;  // most significant byte first
   wire [47:0] tail_parity;
@@ -185,13 +189,48 @@ module rgl_tx_protect #(
 
   wire [8*TAIL_BYTES-1:0] tail = {crc_field, lp};
 
-  rgl_rs_parity #(
-      .FIRST(`RGL_LP_BYTE),
-      .BYTES(TAIL_BYTES)
-  ) u_tail_parity (
-      .data  (tail),
-      .parity(tail_parity)
-  );
+  // column j: the tail parity of input bit j alone, constant after elaboration
+  wire [47:0] comp_col[0:COMP_W-1];
+  wire [COMP_W-1:0] comp_row[0:47];
+  wire [COMP_W-1:0] comp_in = {lp, crc_term};
+
+  genvar j;
+  genvar o;
+  generate
+    for (j = 0; j < COMP_W; j = j + 1) begin : g_col
+      localparam [COMP_W-1:0] UNIT = {{(COMP_W - 1) {1'b0}}, 1'b1} << j;
+      wire [63:0] unit_crc;
+      wire [63:0] unit_field;
+
+      rgl_crc64_bytes #(
+          .BYTES(LP_BYTES)
+      ) u_crc (
+          .crc_in (UNIT[63:0]),
+          .data   (UNIT[COMP_W-1:64]),
+          .crc_out(unit_crc)
+      );
+
+      for (b = 0; b < 8; b = b + 1) begin : g_byte
+        assign unit_field[8*b+7:8*b] = unit_crc[63-8*b:56-8*b];
+      end
+
+      rgl_rs_parity #(
+          .FIRST(`RGL_LP_BYTE),
+          .BYTES(TAIL_BYTES)
+      ) u_parity (
+          .data  ({unit_field, UNIT[COMP_W-1:64]}),
+          .parity(comp_col[j])
+      );
+
+      for (o = 0; o < 48; o = o + 1) begin : g_bit
+        assign comp_row[o][j] = comp_col[j][o];
+      end
+    end
+
+    for (o = 0; o < 48; o = o + 1) begin : g_tail
+      assign tail_parity[o] = ^(comp_in & comp_row[o]);
+    end
+  endgenerate
 
   // FLIT END HOLD
   wire [8*END_BYTES-1:0] flit_end = {parity_term ^ tail_parity, tail};
