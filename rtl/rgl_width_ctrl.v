@@ -178,6 +178,8 @@ module rgl_width_ctrl #(
   reg own_next;
   reg partner_wake_reg;
   reg partner_wake_next;
+  reg lost_reg;  // the link left active after the announcement
+  reg lost_next;
 
   // RECEIVER ARMING
   reg armed_reg;
@@ -279,7 +281,7 @@ module rgl_width_ctrl #(
   // can differ, and the change then brings the other one into line.
   wire [2:0] answer_op = legal(rx_code) ? `RGL_L0P_OP_ACK : `RGL_L0P_OP_REJECT;
 
-  // start of a change towards target_next: wake the lanes first when it grows
+  // start of a change towards target_next: wake the lanes first unless it shrinks
   task start_change;
     input [`RGL_WIDTH_W-1:0] code;
     begin
@@ -287,7 +289,9 @@ module rgl_width_ctrl #(
       wake_queued_next = 1'b0;
       wake_sent_next = 1'b0;
       echo_ok_next = 1'b0;
-      if (code < width_reg) begin
+      // A change to the width already in force follows a link loss that left the directions
+      // apart; its wake-ready lets a partner that grows announce.
+      if (code <= width_reg) begin
         state_next = ST_WAKE;
       end else begin
         state_next = ST_ANNOUNCE;
@@ -313,6 +317,7 @@ module rgl_width_ctrl #(
     wake_sent_next = wake_sent_reg;
     own_next = own_reg;
     partner_wake_next = partner_wake_reg;
+    lost_next = lost_reg;
     armed_next = armed_reg;
     arm_index_next = arm_index_reg;
     arm_code_next = arm_code_reg;
@@ -358,6 +363,7 @@ module rgl_width_ctrl #(
       end
 
       if (state_reg == ST_ANNOUNCE) begin
+        lost_next = 1'b1;
         if (rx_echo_any && echo_match) echo_ok_next = 1'b1;
         if (switch_now) begin
           state_next = ST_IDLE;
@@ -523,6 +529,14 @@ module rgl_width_ctrl #(
             epoch_next = ~epoch_reg;
             partner_wake_next = 1'b0;
             pend_next[MT_ANNOUNCE] = 1'b0;
+          end else if (at_switch_point && lost_reg) begin
+            // The link left active since the announcement: the partner may never have armed,
+            // and the switch is abandoned at its index as during the loss itself.
+            state_next = ST_IDLE;
+            outcome_next = OUT_ABANDONED;
+            ev_abandoned_next = 1'b1;
+            partner_wake_next = 1'b0;
+            pend_next[MT_ANNOUNCE] = 1'b0;
           end else if (at_switch_point) begin
             // No echo before the index: announce a later one.
             announce_index_next = carried_index;
@@ -538,6 +552,9 @@ module rgl_width_ctrl #(
         announce_index_next = carried_index;
       end
     end
+
+    // a new change starts without the mark of a loss
+    if (state_next != ST_ANNOUNCE) lost_next = 1'b0;
   end
 
   // MESSAGE SELECT
@@ -600,6 +617,7 @@ module rgl_width_ctrl #(
       wake_sent_reg <= 1'b0;
       own_reg <= 1'b0;
       partner_wake_reg <= 1'b0;
+      lost_reg <= 1'b0;
       armed_reg <= 1'b0;
       arm_index_reg <= {FW{1'b0}};
       arm_code_reg <= `RGL_WIDTH_FULL;
@@ -629,6 +647,7 @@ module rgl_width_ctrl #(
       wake_sent_reg <= wake_sent_next;
       own_reg <= own_next;
       partner_wake_reg <= partner_wake_next;
+      lost_reg <= lost_next;
       armed_reg <= armed_next;
       arm_index_reg <= arm_index_next;
       arm_code_reg <= arm_code_next;

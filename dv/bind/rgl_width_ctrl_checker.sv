@@ -126,6 +126,18 @@ module rgl_width_ctrl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       link_state != `RGL_LINK_ACTIVE |=> l0p_state == 3'd0 || l0p_state == 3'd4);
 
+  // An announcement made before an exit from active is never followed by another: the switch
+  // is made or abandoned at its index.
+  logic ann_lost;
+  always_ff @(posedge clk) begin
+    if (!rst_n || l0p_state != 3'd4) ann_lost <= 1'b0;
+    else if (link_state != `RGL_LINK_ACTIVE || link_reset) ann_lost <= 1'b1;
+  end
+
+  a_no_announce_after_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ann_lost |-> !(msg_valid && msg[`RGL_L0P_OP] == `RGL_L0P_OP_ANNOUNCE));
+
   a_idle_without_phy :
   assert property (@(posedge clk) disable iff (!rst_n) !phy_ready |=> l0p_state == 3'd0);
 
