@@ -15,6 +15,8 @@ module rgl_rx_parse (
     output reg  [   `RGL_PAY_BITS-1:0] out_words,
     output reg  [  `RGL_PAY_WORDS-1:0] out_skip,
     output reg  [2*`RGL_PAY_WORDS-1:0] out_tag,
+    output reg  [  `RGL_PAY_WORDS-1:0] out_add,      // takes a client slot, delivered flit
+    output reg  [  `RGL_PAY_WORDS-1:0] out_round,    // rounds up to a segment
     output reg                         ev_protocol
 );
 
@@ -237,6 +239,8 @@ module rgl_rx_parse (
   reg               r4_protocol;
   reg [  WORDS-1:0] r4_skip;
   reg [2*WORDS-1:0] r4_tag;
+  reg [  WORDS-1:0] r4_add;
+  reg [  WORDS-1:0] r4_round;
 
   always @* begin
     r4_deliver = r4_valid_reg && in_deliver && link_active && !link_reset;
@@ -296,6 +300,10 @@ module rgl_rx_parse (
       end else begin
         r4_tag[2*p+:2] = TAG_BODY;
       end
+      // the formatter's scan inputs, so its first gates need no tag decode
+      r4_add[p] = !r4_skip[p] && !r4_chain[p];
+      r4_round[p] = !r4_skip[p] && (r4_chain[p] ? (r4_marker_reg[p] && r4_short_reg[p]) :
+          (r4_last && r4_short_last));
       if (r4_chain[p] && r4_bad_reg[p]) begin
         r4_protocol = 1'b1;
       end
@@ -326,6 +334,8 @@ module rgl_rx_parse (
     out_words <= r4_words_reg;
     out_skip  <= r4_skip;
     out_tag   <= r4_tag;
+    out_add   <= r4_deliver ? r4_add : {WORDS{1'b0}};
+    out_round <= r4_round;
   end
 
 endmodule

@@ -17,9 +17,12 @@ module rgl_rx_ring #(
     // formatter source
     output wire                        empty,
     output reg  [                 7:0] src_count,
+    output reg  [            NSRC-1:0] src_present,
     output wire [         NSRC*32-1:0] src_words,
     output wire [          NSRC*2-1:0] src_tag,
-    input  wire [                 7:0] take,
+    output wire [            NSRC-1:0] src_add,        // takes a client slot if present
+    output wire [            NSRC-1:0] src_round,      // rounds up to a segment
+    input  wire [              NSRC:0] take_hot,
     // checker view
     output wire [                17:0] level,
     output wire                        stage_conflict
@@ -36,13 +39,42 @@ module rgl_rx_ring #(
   localparam EW = 34;  // tag and data
   localparam LINE_W = LINE_WORDS * EW;
 
-  integer                i;
-  integer                b;
+  localparam TAG_PREFIX = 2'd2;
+  localparam TAG_LAST_SHORT = 2'd3;
 
-  // W1 REGISTERS, flit and keep mask
-  reg                    w1_valid_reg;
-  reg     [WORDS*EW-1:0] w1_data_reg;
-  reg     [   WORDS-1:0] w1_keep_reg;
+  integer               i;
+  integer               b;
+
+  // W0 DROP COUNTS, dropped words before each word, by a log-depth prefix sum
+  reg     [WORDS*6-1:0] drop_sum [0:6];
+  reg     [WORDS*6-1:0] w0_shift;
+  reg     [        6:0] w0_n;
+
+  always @* begin
+    for (i = 0; i < WORDS; i = i + 1) begin
+      drop_sum[0][6*i+:6] = {5'd0, wr_skip[i]};
+    end
+    for (b = 0; b < 6; b = b + 1) begin
+      for (i = 0; i < WORDS; i = i + 1) begin
+        if (i >= (1 << b)) begin
+          drop_sum[b+1][6*i+:6] = drop_sum[b][6*i+:6] + drop_sum[b][6*(i-(1<<b))+:6];
+        end else begin
+          drop_sum[b+1][6*i+:6] = drop_sum[b][6*i+:6];
+        end
+      end
+    end
+    for (i = 0; i < WORDS; i = i + 1) begin
+      w0_shift[6*i+:6] = (i == 0) ? 6'd0 : drop_sum[6][6*(i-1)+:6];
+    end
+    w0_n = WORDS[6:0] - {1'b0, drop_sum[6][6*(WORDS-1)+:6]};
+  end
+
+  // W1 REGISTERS, flit, keep mask and drop counts
+  reg                w1_valid_reg;
+  reg [WORDS*EW-1:0] w1_data_reg;
+  reg [   WORDS-1:0] w1_keep_reg;
+  reg [ WORDS*6-1:0] w1_shift_reg;
+  reg [         6:0] w1_n_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -57,27 +89,21 @@ module rgl_rx_ring #(
       w1_data_reg[EW*i+:EW] <= {wr_tag[2*i+:2], wr_words[32*i+:32]};
       w1_keep_reg[i] <= !wr_skip[i];
     end
+    w1_shift_reg <= w0_shift;
+    w1_n_reg <= w0_n;
   end
 
   // W1 COMPACTION, shifts toward word 0 by the count of dropped words before each word
   reg [WORDS*EW-1:0] cmp_data [0:6];
   reg [   WORDS-1:0] cmp_valid[0:6];
   reg [ WORDS*6-1:0] cmp_shift[0:6];
-  reg [         5:0] dropped;
-  reg [         6:0] w1_n;
+  wire [6:0] w1_n = w1_valid_reg ? w1_n_reg : 7'd0;
 
   always @* begin
-    dropped = 6'd0;
-    w1_n = 7'd0;
-    cmp_data[0] = w1_data_reg;
+    cmp_data[0]  = w1_data_reg;
+    cmp_shift[0] = w1_shift_reg;
     for (i = 0; i < WORDS; i = i + 1) begin
       cmp_valid[0][i] = w1_keep_reg[i] && w1_valid_reg;
-      cmp_shift[0][6*i+:6] = dropped;
-      if (cmp_valid[0][i]) begin
-        w1_n = w1_n + 7'd1;
-      end else begin
-        dropped = dropped + 6'd1;
-      end
     end
     for (b = 0; b < 6; b = b + 1) begin
       for (i = 0; i < WORDS; i = i + 1) begin
@@ -124,12 +150,99 @@ module rgl_rx_ring #(
   wire [      6:0] w2_n = w2_valid_reg ? w2_n_reg : 7'd0;
 
   assign level = {{(18 - PTR_W) {1'b0}}, wp_reg - rp_reg};
-  assign empty = (wp_reg == rp_reg) && !(w1_valid_reg && (w1_keep_reg != {WORDS{1'b0}})) &&
-      !w2_valid_reg;
+  // EMPTY, registered from the next pointers so the formatter's source select starts early
+  reg                 empty_reg;
+  reg     [      7:0] stored_reg;  // saturated, so the window limits need no pointer subtract
+  wire    [PTR_W-1:0] fill_next = wp_reg + {{(PTR_W - 7) {1'b0}}, w2_n} - rp_reg;
+  wire                fill_high = fill_next[PTR_W-1:9] != {(PTR_W - 9) {1'b0}};
+
+  // next state for each taken count, picked by the one-hot count
+  reg     [      7:0] count_sum;
+  reg     [      8:0] count_left;
+  reg     [      1:0] advance;
+  reg     [      5:0] off_next;
+  reg                 empty_hit;
+  reg     [      7:0] stored_next;
+  reg     [      7:0] count_stored;
+  reg     [      3:0] cand_ok;  // lines rp_line to rp_line + 3 can enter the window
+  reg     [      1:0] count_ok;
+  reg     [      7:0] count_limit;
+  reg     [      7:0] count_next;
+  integer             c;
+
+  always @* begin
+    advance = 2'd0;
+    off_next = 6'd0;
+    empty_hit = 1'b0;
+    stored_next = 8'd0;
+    count_next = 8'd0;
+    for (c = 0; c <= NSRC; c = c + 1) begin
+      count_sum = {2'b00, rp_off} + c[7:0];
+      count_left = fill_next[8:0] - c[8:0];
+      count_stored = (fill_high || count_left[8]) ? 8'd255 : count_left[7:0];
+      // the window the count leaves, as the formatter will see it
+      count_ok = (count_sum[7:6] == 2'd0) ? cand_ok[1:0] :
+          (count_sum[7:6] == 2'd1) ? cand_ok[2:1] : cand_ok[3:2];
+      if (!count_ok[0]) begin
+        count_limit = 8'd0;
+      end else if (count_ok[1]) begin
+        count_limit = 8'd128 - {2'b00, count_sum[5:0]};
+      end else begin
+        count_limit = 8'd64 - {2'b00, count_sum[5:0]};
+      end
+      if (count_limit > count_stored) begin
+        count_limit = count_stored;
+      end
+      if (count_limit > NSRC) begin
+        count_limit = NSRC[7:0];
+      end
+      if (take_hot[c]) begin
+        advance = advance | count_sum[7:6];
+        off_next = off_next | count_sum[5:0];
+        empty_hit = empty_hit | (fill_next[8:0] == c[8:0]);
+        stored_next = stored_next | count_stored;
+        count_next = count_next | count_limit;
+      end
+    end
+  end
+
+  wire empty_next = empty_hit && !fill_high && !(wr_valid && (wr_skip != {WORDS{1'b1}})) &&
+      !(w1_valid_reg && (w1_n != 7'd0));
+
+  // words present in the next window, as a registered thermometer
+  reg [NSRC-1:0] present_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      present_reg <= {NSRC{1'b0}};
+    end else if (link_reset) begin
+      present_reg <= {NSRC{1'b0}};
+    end else begin
+      for (i = 0; i < NSRC; i = i + 1) begin
+        present_reg[i] <= i[7:0] < count_next;
+      end
+    end
+  end
+
+  assign empty = empty_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stored_reg <= 8'd0;
+      empty_reg  <= 1'b1;
+    end else if (link_reset) begin
+      stored_reg <= 8'd0;
+      empty_reg  <= 1'b1;
+    end else begin
+      stored_reg <= stored_next;
+      empty_reg  <= empty_next;
+    end
+  end
 
   // W2 PLACEMENT into lines wp_line and wp_line + 1
   reg  [    2*LINE_W-1:0] place_data;
   reg  [2*LINE_WORDS-1:0] place_mask;
+  reg  [2*LINE_WORDS-1:0] w2_mask_reg;
   wire                    line_done = w2_valid_reg && ({1'b0, wp_off} + w2_n >= 7'd64);
   wire                    spill = w2_valid_reg && ({1'b0, wp_off} + w2_n > 7'd64);
 
@@ -141,9 +254,25 @@ module rgl_rx_ring #(
         place_data = place_data << (EW * (1 << b));
       end
     end
-    place_mask = ({{(2 * LINE_WORDS - WORDS) {1'b0}}, {WORDS{1'b1}}} >> (7'd59 - w2_n)) << wp_off;
-    if (w2_n == 7'd0) begin
-      place_mask = {(2 * LINE_WORDS) {1'b0}};
+    place_mask = w2_mask_reg;
+  end
+
+  // the W2 word mask is formed a stage early, from the W1 count and the next write offset
+  wire [             5:0] mask_off = wp_off + w2_n[5:0];
+  reg  [2*LINE_WORDS-1:0] mask_next;
+
+  always @* begin
+    mask_next = ({{(2 * LINE_WORDS - WORDS) {1'b0}}, {WORDS{1'b1}}} >> (7'd59 - w1_n)) << mask_off;
+    if (w1_n == 7'd0 || link_reset) begin
+      mask_next = {(2 * LINE_WORDS) {1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w2_mask_reg <= {(2 * LINE_WORDS) {1'b0}};
+    end else begin
+      w2_mask_reg <= mask_next;
     end
   end
 
@@ -258,7 +387,22 @@ module rgl_rx_ring #(
   end
 
   // READ WINDOW, lines rp_line and rp_line + 1
-  reg  [LINE_W-1:0] win_data_reg                                         [0:1];
+  reg [      LINE_W-1:0] win_data_reg[0:1];
+  reg [2*LINE_WORDS-1:0] win_flag_reg[0:1];  // per word: rounds, takes a slot
+
+  function [2*LINE_WORDS-1:0] line_flags;
+    input [LINE_W-1:0] line;
+    integer w;
+    begin
+      line_flags = {2 * LINE_WORDS{1'b0}};
+      for (w = 0; w < LINE_WORDS; w = w + 1) begin
+        line_flags[2*w] = line[EW*w+32+:2] != TAG_PREFIX;
+        line_flags[2*w+1] = (line[EW*w+32+:2] == TAG_LAST_SHORT) ||
+            (line[EW*w+32+:2] == TAG_PREFIX && line[EW*w+`RGL_PFX_MARK] &&
+             line[EW*w+:`RGL_LEN_W] < 8'd7);
+      end
+    end
+  endfunction
   reg  [       1:0] win_ok_reg;
   reg               rd_pend_reg;
   reg  [  LN_W-1:0] rd_line_reg;
@@ -302,8 +446,7 @@ module rgl_rx_ring #(
       end
     end
   end
-  wire [PTR_W-1:0] stored = wp_reg - rp_reg;
-  reg  [      7:0] limit;
+  reg [7:0] limit;
 
   always @* begin
     if (!win_ok_reg[0]) begin
@@ -313,45 +456,99 @@ module rgl_rx_ring #(
     end else begin
       limit = 8'd64 - {2'b00, rp_off};
     end
-    if ({{(PTR_W - 8) {1'b0}}, limit} > stored) begin
-      limit = stored[7:0];
+    if (limit > stored_reg) begin
+      limit = stored_reg;
     end
-    src_count = (limit > NSRC) ? NSRC[7:0] : limit;
+    src_count   = (limit > NSRC) ? NSRC[7:0] : limit;
+    src_present = present_reg;
   end
+
+  // the formatter's scan flags come pre-aligned from a register, see WINDOW UPDATE
+  reg [NSRC*2-1:0] src_flag_reg;
 
   genvar g;
   generate
     for (g = 0; g < NSRC; g = g + 1) begin : g_src
       assign src_words[32*g+:32] = win_all[EW*g+:32];
       assign src_tag[2*g+:2] = win_all[EW*g+32+:2];
+      assign src_add[g] = src_flag_reg[2*g];
+      assign src_round[g] = src_flag_reg[2*g+1];
     end
   endgenerate
 
   // WINDOW UPDATE
-  wire [ PTR_W-1:0] rp_next = rp_reg + {{(PTR_W - 8) {1'b0}}, take};
-  wire [  LN_W-1:0] rp_line_next = rp_next[PTR_W-1:6];
-  reg  [  LN_W-1:0] slot_line;
-  reg  [LINE_W-1:0] win_data_next                                   [0:1];
-  reg  [       1:0] win_ok_next;
+  // The window moves on by 0, 1 or 2 lines. Lines rp_line to rp_line + 3 are
+  // chosen from registered state, so take only picks among them.
+  wire [       PTR_W-1:0] rp_next = {rp_line + {{(LN_W - 2) {1'b0}}, advance}, off_next};
+  reg  [        LN_W-1:0] slot_line;
+  reg  [      LINE_W-1:0] cand_data                                                      [0:3];
+  reg  [2*LINE_WORDS-1:0] cand_flag                                                      [0:3];
+  reg  [      LINE_W-1:0] win_data_next                                                  [0:1];
+  reg  [2*LINE_WORDS-1:0] win_flag_next                                                  [0:1];
+  reg  [             1:0] win_ok_next;
+
+  always @* begin
+    for (c = 0; c < 4; c = c + 1) begin
+      slot_line = rp_line + c[LN_W-1:0];
+      cand_ok[c] = 1'b0;
+      cand_data[c] = {LINE_W{1'b0}};
+      cand_flag[c] = {(2 * LINE_WORDS) {1'b0}};
+      if (view_valid[slot_line[0]] && view_line[slot_line[0]] == slot_line) begin
+        cand_ok[c]   = 1'b1;
+        cand_data[c] = view_data[slot_line[0]];
+        cand_flag[c] = line_flags(view_data[slot_line[0]]);
+      end else if (rd_pend_reg && rd_line_reg == slot_line) begin
+        cand_ok[c]   = 1'b1;
+        cand_data[c] = rd_data;
+        cand_flag[c] = line_flags(rd_data);
+      end else if (c < 2) begin
+        cand_ok[c]   = win_ok_reg[c%2];
+        cand_data[c] = win_data_reg[c%2];
+        cand_flag[c] = win_flag_reg[c%2];
+      end
+    end
+  end
+
+  // Scan flags of the next window, one-hot picked from the candidate lines
+  // aligned at the read offset, so the formatter's scan starts at a register.
+  reg [8*LINE_WORDS-1:0] cand_flag_all;
+  reg [      NSRC*2-1:0] flag_next;
+
+  always @* begin
+    cand_flag_all = {cand_flag[3], cand_flag[2], cand_flag[1], cand_flag[0]};
+    for (b = 0; b < 6; b = b + 1) begin
+      if (rp_off[b]) begin
+        cand_flag_all = cand_flag_all >> (2 * (1 << b));
+      end
+    end
+    flag_next = {(NSRC * 2) {1'b0}};
+    for (c = 0; c <= NSRC; c = c + 1) begin
+      if (take_hot[c]) begin
+        flag_next = flag_next | cand_flag_all[2*c+:2*NSRC];
+      end
+    end
+  end
 
   always @* begin
     for (j = 0; j < 2; j = j + 1) begin
-      slot_line = rp_line_next + j[LN_W-1:0];
-      win_ok_next[j] = 1'b0;
-      win_data_next[j] = {LINE_W{1'b0}};
-      if (view_valid[slot_line[0]] && view_line[slot_line[0]] == slot_line) begin
-        win_ok_next[j]   = 1'b1;
-        win_data_next[j] = view_data[slot_line[0]];
-      end else if (rd_pend_reg && rd_line_reg == slot_line) begin
-        win_ok_next[j]   = 1'b1;
-        win_data_next[j] = rd_data;
-      end else if (rp_line == slot_line) begin
-        win_ok_next[j]   = win_ok_reg[0];
-        win_data_next[j] = win_data_reg[0];
-      end else if (rp_line + 1'b1 == slot_line) begin
-        win_ok_next[j]   = win_ok_reg[1];
-        win_data_next[j] = win_data_reg[1];
-      end
+      // take never passes the window, so the window moves on at most 2 lines
+      case (advance)
+        2'd0: begin
+          win_ok_next[j]   = cand_ok[j];
+          win_data_next[j] = cand_data[j];
+          win_flag_next[j] = cand_flag[j];
+        end
+        2'd1: begin
+          win_ok_next[j]   = cand_ok[j+1];
+          win_data_next[j] = cand_data[j+1];
+          win_flag_next[j] = cand_flag[j+1];
+        end
+        default: begin
+          win_ok_next[j]   = cand_ok[j+2];
+          win_data_next[j] = cand_data[j+2];
+          win_flag_next[j] = cand_flag[j+2];
+        end
+      endcase
     end
   end
 
@@ -383,6 +580,9 @@ module rgl_rx_ring #(
     end
     win_data_reg[0] <= win_data_next[0];
     win_data_reg[1] <= win_data_next[1];
+    win_flag_reg[0] <= win_flag_next[0];
+    win_flag_reg[1] <= win_flag_next[1];
+    src_flag_reg    <= flag_next;
   end
 
   // BANKS

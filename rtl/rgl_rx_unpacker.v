@@ -37,15 +37,21 @@ module rgl_rx_unpacker #(
   wire [   `RGL_PAY_BITS-1:0] r5_words;
   wire [  `RGL_PAY_WORDS-1:0] r5_skip;
   wire [2*`RGL_PAY_WORDS-1:0] r5_tag;
+  wire [  `RGL_PAY_WORDS-1:0] r5_add;
+  wire [  `RGL_PAY_WORDS-1:0] r5_round;
   wire                        ring_empty;
-  wire [                 7:0] ring_count;
+  wire [            NSRC-1:0] ring_present;
   wire [         NSRC*32-1:0] ring_words;
   wire [          NSRC*2-1:0] ring_tag;
-  wire [                 7:0] ring_take;
+  wire [            NSRC-1:0] ring_add;
+  wire [            NSRC-1:0] ring_round;
+  wire [              NSRC:0] ring_take_hot;
   wire                        ring_wr_valid;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                17:0] ring_level;
+  wire [                 7:0] ring_count;
+  wire [                 7:0] ring_take;
   wire                        ring_stage_conflict;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -62,6 +68,8 @@ module rgl_rx_unpacker #(
       .out_words  (r5_words),
       .out_skip   (r5_skip),
       .out_tag    (r5_tag),
+      .out_add    (r5_add),
+      .out_round  (r5_round),
       .ev_protocol(ev_protocol)
   );
 
@@ -78,9 +86,12 @@ module rgl_rx_unpacker #(
       .wr_tag        (r5_tag),
       .empty         (ring_empty),
       .src_count     (ring_count),
+      .src_present   (ring_present),
       .src_words     (ring_words),
       .src_tag       (ring_tag),
-      .take          (ring_take),
+      .src_add       (ring_add),
+      .src_round     (ring_round),
+      .take_hot      (ring_take_hot),
       .level         (ring_level),
       .stage_conflict(ring_stage_conflict)
   );
@@ -97,11 +108,16 @@ module rgl_rx_unpacker #(
       .byp_words     (r5_words),
       .byp_skip      (r5_skip),
       .byp_tag       (r5_tag),
+      .byp_add       (r5_add),
+      .byp_round     (r5_round),
       .ring_empty    (ring_empty),
-      .src_count     (ring_count),
+      .src_present   (ring_present),
       .src_words     (ring_words),
       .src_tag       (ring_tag),
+      .src_add       (ring_add),
+      .src_round     (ring_round),
       .take          (ring_take),
+      .take_hot      (ring_take_hot),
       .wr_valid      (ring_wr_valid),
       .m_rx_valid    (m_rx_valid),
       .m_rx_ready    (m_rx_ready),

@@ -18,7 +18,10 @@ module rgl_rx_unpacker_checker #(
     input wire [  (LANES/2)*8-1:0] m_rx_length,
     input wire [    (LANES/2)-1:0] m_rx_abort,
     input wire [             17:0] ring_level,
-    input wire                     ring_stage_conflict
+    input wire                     ring_stage_conflict,
+    input wire                     ring_empty,
+    input wire [              7:0] ring_count,
+    input wire [              7:0] ring_take
 );
 
   localparam SEGMENTS = LANES / 2;
@@ -114,6 +117,14 @@ module rgl_rx_unpacker_checker #(
   a_staging_free :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset) !ring_stage_conflict);
 
+  // the registered empty flag agrees with the pointers
+  a_empty_level :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_empty |-> ring_level == 18'd0);
+
+  // the window moves on at most by what it shows
+  a_take_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_take <= ring_count);
+
 endmodule
 
 bind rgl_rx_unpacker rgl_rx_unpacker_checker #(
@@ -134,5 +145,8 @@ bind rgl_rx_unpacker rgl_rx_unpacker_checker #(
     .m_rx_length        (m_rx_length),
     .m_rx_abort         (m_rx_abort),
     .ring_level         (ring_level),
-    .ring_stage_conflict(ring_stage_conflict)
+    .ring_stage_conflict(ring_stage_conflict),
+    .ring_empty         (ring_empty),
+    .ring_count         (ring_count),
+    .ring_take          (ring_take)
 );
