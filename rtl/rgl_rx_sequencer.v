@@ -85,7 +85,7 @@ module rgl_rx_sequencer #(
 
   // R2 UNPACKER INPUT
   wire [DATA_W-1:0] hold_rdata;
-  wire shown_r2 = fe_flit_valid & ~rd_r2_reg & ~busy;
+  wire shown_r2 = active & fe_flit_valid & ~rd_r2_reg & ~busy;
 
   assign upk_valid = active & (rd_r2_reg | fe_flit_valid);
   assign upk_words = rd_r2_reg ? hold_rdata[`RGL_PAY_BITS-1:0] : fe_flit_words;
