@@ -21,6 +21,8 @@ module rgl_rx_sequencer_checker #(
     input logic                  dly_bank,
     input logic                  wr_park,
     input logic                  upk_deliver,
+    input logic                  upk_valid,
+    input logic [`RGL_SEQ_W-1:0] seq,
     input logic                  msg_valid,
     input logic                  msg_taken,
     input logic [`RGL_MSG_W-1:0] msg
@@ -102,6 +104,17 @@ module rgl_rx_sequencer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({upk_deliver, msg_valid}))
   else $error("control output unknown");
 
+  // DELIVERY, also proved formally at the small build
+  a_delivery_shown :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      upk_deliver |-> $past(upk_valid, 2))
+  else $error("flit delivered whose words were not shown");
+
+  a_arrival_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      deliver_now |-> seq == rp_reg)
+  else $error("arrival %0d delivered while %0d expected", seq, rp_reg);
+
 endmodule
 
 bind rgl_rx_sequencer rgl_rx_sequencer_checker #(
@@ -125,6 +138,8 @@ bind rgl_rx_sequencer rgl_rx_sequencer_checker #(
     .dly_bank      (u_hold.dly_slot_reg[0]),
     .wr_park       (u_hold.wr_park),
     .upk_deliver   (upk_deliver),
+    .upk_valid     (upk_valid),
+    .seq           (seq),
     .msg_valid     (msg_valid),
     .msg_taken     (msg_taken),
     .msg           (msg)

@@ -3,3 +3,13 @@
 dv/tb/rgl_port_if.sv
 dv/tb/rgl_tb_pkg.sv
 dv/tb/tb_top.sv
+dv/bind/rgl_tx_packer_checker.sv
+dv/bind/rgl_tx_protect_checker.sv
+dv/bind/rgl_replay_checker.sv
+dv/bind/rgl_lane_stripe_checker.sv
+dv/bind/rgl_width_ctrl_checker.sv
+dv/bind/rgl_rx_fec_checker.sv
+dv/bind/rgl_rx_sequencer_checker.sv
+dv/bind/rgl_rx_unpacker_checker.sv
+dv/bind/rgl_flow_control_checker.sv
+dv/bind/rgl_regs_checker.sv

@@ -1,0 +1,28 @@
+# FORMAL
+# Every dv/formal/NAME.sby is one proof (check formal-NAME), run by SymbiYosys
+# from the root folder with its work folder in build/formal/NAME. The proofs
+# run side by side and report in list order. Only a proof that ends PASS
+# passes: a failed, undecided or timed-out proof is FAIL.
+FORMAL_PROOFS = $(sort $(basename $(notdir $(wildcard $(ROOT)/dv/formal/*.sby))))
+FORMAL_DIR = $(BUILD_DIR)/formal
+FORMAL_TIMEOUT ?= 270
+formal_cmd = cd $(ROOT) && rm -rf $(FORMAL_DIR)/$(1) && \
+  timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$(1) dv/formal/$(1).sby; \
+  rc=$$?; [ $$rc -ne 124 ] || echo "wall-clock timeout after $(FORMAL_TIMEOUT) s"; \
+  [ $$rc -eq 0 ] && grep -q '^PASS' $(FORMAL_DIR)/$(1)/status
+
+FORMAL_CHECKS = $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: formal
+formal:
+	@st=0; mkdir -p $(LOG_DIR); rm -f $(FORMAL_CHECKS:%=$(LOG_DIR)/%.out); \
+	$(if $(FORMAL_PROOFS),,echo "FAIL formal"; echo "  no proof in dv/formal"; st=1;) \
+	printf '%s\n' $(FORMAL_CHECKS) | xargs -P $(words $(FORMAL_CHECKS) x) -I{} \
+	  sh -c '$(MAKE) --no-print-directory {} >$(LOG_DIR)/{}.out 2>&1'; \
+	for c in $(FORMAL_CHECKS); do \
+	  if [ -s $(LOG_DIR)/$$c.out ]; then cat $(LOG_DIR)/$$c.out; else echo "FAIL $$c"; echo "  no result"; st=1; fi; \
+	  grep -q '^FAIL ' $(LOG_DIR)/$$c.out 2>/dev/null && st=1; \
+	done; \
+	exit $$st
+
+formal-%:
+	@st=0; $(call check,formal-$*,$(call formal_cmd,$*)) exit $$st
