@@ -1,11 +1,9 @@
 include tools/flow.mk
 
 # BUILDS
-# LANES=16 is the large build and always checked. The small build (LANES=4)
-# joins lint and elab with SMALL_BUILD=1 once its RTL elaborates; the large
-# build is brought up first, and until then the small one would only repeat
-# a known failure.
-SMALL_BUILD ?= 0
+# LANES=16 is the large build and LANES=4 the small build. Lint and elab
+# check both; SMALL_BUILD=0 leaves the small build out.
+SMALL_BUILD ?= 1
 BUILDS = $(strip 16 $(if $(filter 1,$(SMALL_BUILD)),4))
 
 # TESTS
@@ -52,6 +50,8 @@ help:
 	@echo "make lint      Verilator and slang on each build ($(BUILDS))"
 	@echo "make test      unit tests ($(or $(UNIT_TESTS),none found)) and top-level tests ($(TOP_TESTS))"
 	@echo "make elab      synthesis reads each build and refuses latches, loops and bad nets"
+	@echo "make formal    the formal proofs of dv/formal"
+	@echo "make coverage  line and branch coverage of the unit testbenches (not in CI)"
 	@echo "make model     the protocol models (not in CI)"
 	@echo "make synth     synthesis of the large build, reports in build/synth, and its equivalence"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
@@ -109,3 +109,4 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 include dv/cov/coverage.mk
+include dv/formal/formal.mk

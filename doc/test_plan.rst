@@ -13,115 +13,116 @@ written yet.
 Tests
 -----
 
+Top-level tests run two large instances through the channel model
+(``make top-NAME``). Unit tests run one unit or a small group
+(``make unit-NAME``). A status of planned means that the test is not written
+yet, and known means that it runs and fails for a listed known issue.
+
 .. list-table::
    :header-rows: 1
-   :widths: 22 58 20
+   :widths: 26 54 20
 
    * - test
      - checks
      - status
    * - clean_traffic
-     - large build at x16, random packets of every class and length, no
-       errors. Every packet arrives once, in order and intact.
-     - being written
+     - random packets of every class and length, no errors. Every packet
+       arrives once, in order and intact.
+     - passes
    * - latency
-     - Tx latency of 4 cycles and the placement rule, and Rx latency of 6
-       cycles after the last beat, for every flit, corrected flits included
-     - being written
+     - Tx latency of 4 cycles and the placement rule, Rx latency of 6 cycles
+       after the last beat, for every flit
+     - passes
    * - rx_rate
-     - saturating traffic with bodies of 8 words and more, one flit delivered
-       per cycle with no idle beat
-     - being written
+     - saturating traffic with bodies of 8 words and more, one flit
+       delivered per cycle
+     - passes
    * - reset_a_mid_traffic, reset_b_mid_traffic
-     - reset of one instance alone under traffic. No port accepts a transfer
-       in reset, the open ``m_rx`` packet ends with abort, the link comes back,
-       packets follow the loss rule, and a beat is offered in the first cycle
-       after reset.
-     - being written
+     - reset of one instance alone under traffic, abort on ``m_rx``, a beat
+       offered in the first cycle after reset
+     - passes
    * - apb_after_reset
-     - ``PREADY`` low in reset, an access in the first cycle after reset, every
-       register's reset value, strobes, unmapped accesses, and a counter
-       cleared in the cycle it counts
-     - being written
-   * - fec_vectors
-     - Rx FEC and CRC unit against generated vectors, with every single-byte
-       error in each interleave, bursts within three bytes, uncorrectable
-       patterns and CRC failures, all at fixed depth
-     - planned
-   * - tx_protect_vectors
-     - CRC-64 and Reed-Solomon parity of the transmit path against generated
-       vectors
-     - planned
-   * - prefix_errors
-     - corrected errors in prefix, length and padding words. Framing follows
-       the corrected words.
-     - planned
-   * - random_errors
-     - the full channel error model with variable delay. Packets arrive once
-       and in order.
-     - planned
-   * - replay_corners
-     - a nak for a flit whose replay is in flight, sequence wrap inside a
-       go-back-N, an error in the link payload that carries the ack, a packet
-       spanning three flits whose middle flit is replayed, a double loss with
-       go-back-N, and the replay model's counterexamples
-     - planned
-   * - hold_distance
-     - a gap kept open with a long run held behind it. The flit one
-       hold-buffer size later is dropped and recovered.
-     - planned
+     - ``PREADY`` low in reset, an access in the first cycle after reset,
+       reset values, strobes, unmapped accesses, a counter cleared as it counts
+     - passes
+   * - tb_selftest, channel_selftest
+     - the testbench's CRC and FEC codec against check values, the channel's
+       coding round trip and its error placement
+     - passes
+   * - fec_correctable, fec_directed
+     - errors within one byte per interleave, in prefixes, link payloads and
+       3-byte bursts. All corrected, exact Rx latency for corrected flits.
+     - passes
+   * - ber_default, error_mix
+     - bit errors near 1E-6 with DFE and cross-lane bursts and uncorrectable
+       flits
+     - passes
+   * - replay_uncorrectable, nak_resend_in_flight, wrap_in_gbn,
+       lp_carrier_loss, mid_flit_resend, double_loss_gbn
+     - selective replay, a nak for a resend in flight, sequence wrap inside
+       a go-back-N, errors in flits carrying an ack, a nak or a held range, a
+       packet spanning three flits whose middle flit is resent, a double loss
+     - passes
+   * - lane_drop_retrain, retrain_beats_lost, replay_limit_retrain
+     - lane drop, retraining with beats lost, the replay limit
+     - passes
    * - goodput
-     - 1E-3 uncorrectable flits on a 175-cycle round trip, goodput at least
-       99% of the error-free figure, both builds
-     - planned
-   * - credits_exhaust
-     - credits driven to exhaustion in each class with ``s_tx_ready`` stalls.
-       The sender never exceeds them and flags hold while a beat waits.
-     - planned
-   * - np_deadlock
-     - two instances whose clients hold non-posted requests while completions
-       flow
-     - planned
-   * - client_pause
-     - ``s_tx`` pauses inside packets at every width
-     - planned
-   * - rx_backpressure
-     - an ``m_rx_ready`` pulse under saturation, then exact latency again
-       within a bounded number of cycles
-     - planned
-   * - width_latency
-     - exact Tx and Rx latency at every width of both builds
-     - planned
-   * - retrain
-     - retraining with beats lost in the channel at every width, then framing
-       restart and go-back-N
-     - planned
-   * - link_bringup
-     - bring-up with a long channel delay and lost init answers, the init
-       time-out, and a reset of one end on an idle link
-     - planned
-   * - l0p_change
-     - x16 to x8 and back under saturation with at most two idle slots,
-       corrupted announcements and echoes, a change across index wrap, and
-       requests from both sides in the same cycle
+     - 1E-3 uncorrectable flits on a 174-cycle round trip, goodput at least
+       99% of the error-free figure
+     - known
+   * - review_hold_distance, review_reset_idle, review_mid_packet_pause,
+       review_flag_wait, review_np_deadlock, review_np_store_at_pool,
+       review_init_in_flight, review_init_lost_answers
+     - the cases of the second review of the plan (design review S1 to S6)
+     - passes
+   * - credits_stalled_consumer, credits_np_exhausted
+     - a stalled consumer with the ring full, non-posted credits exhausted
+       while the other classes flow
+     - passes
+   * - unit-packer
+     - compaction, queue and placement against an independent model, every
+       width, both builds
+     - passes
+   * - unit-fec
+     - transmit CRC and parity and receive correction against vectors from
+       the galois package, both builds
+     - passes
+   * - unit-formatter
+     - prefix parse, ring and formatter against an independent model, exact
+       latency and rate, both builds
+     - passes
+   * - unit-seq_replay
+     - replay and sequencer back to back over lossy channels
+     - passes
+   * - unit-ctrl
+     - two ends of flow control, width control, lane striper and registers:
+       init, reset of one end, credits, every L0p change and width, timers
+     - passes
+   * - unit-regs
+     - every register, counters, interrupts, first cycle after reset
+     - passes
+   * - l0p_top
+     - L0p changes under saturating traffic at the top level, with at most
+       two idle slots per x16 to x8 and back change, and exact latency at
+       every width
      - planned
    * - small_build
-     - the tests above that apply, on the small build at x4 with two
-       segments
+     - the tests above on the small build at x4
      - planned
 
 Runs
 ----
 
-=============  ==========================================================  =========
+=============  ==========================================================  ============
 run            checks                                                      status
-=============  ==========================================================  =========
-model          the replay protocol (selective, go-back-N, held range,      planned
+=============  ==========================================================  ============
+model          the replay protocol (selective, go-back-N, held range,      passes
                init, lossy channel, 4-bit sequence space) and the cycle
                model of the slot scheduler and sequencer
-synth          the full large build, with the carry-select path and the    planned
+formal         credits, the hold buffer and in-order delivery              passes
+synth          the full large build, with the carry-select path and the    fails timing
                path from the ``s_tx`` pins to ``s_tx_ready`` reported
-=============  ==========================================================  =========
+=============  ==========================================================  ============
 
 Cover points
 ------------

@@ -16,14 +16,12 @@ CTRL_TESTS_4 ?= $(filter-out l0p_lead l0p_long_delay l0p_old_epoch l0p_wrap l0p_
 VERILATOR_TESTS_16 ?= $(CTRL_TESTS_16)
 VERILATOR_TESTS_4 ?= $(CTRL_TESTS_16)
 
-# A width control that leaves active after announcing a switch whose echo never came announces
-# a new index once the link is active again, where the specification abandons the switch at
-# its index.
-KNOWN_FAIL += ctrl-l0p_link_loss-lanes16-1 ctrl-l0p_link_loss-lanes16-verilator \
-  ctrl-l0p_link_loss-lanes4-verilator
-
 VERILATOR ?= verilator
 VERILATOR_FLAGS ?= --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -j 4
+
+# Extra Verilator flags and a per-run argument, $(call VL_COV_RUN,NAME), set by the coverage target.
+VL_COV_FLAGS ?=
+VL_COV_RUN ?=
 
 ctrl_defines = +define+CTRL_LANES=$(1)
 ctrl_args = -f $(CTRL_LIST) --top tb $(call ctrl_defines,$(1)) +test=$(2) +seed=$(3) \
@@ -48,6 +46,6 @@ test-sim:
 test-verilator:
 	@st=0; \
 	$(foreach lanes,$(LANE_BUILDS), \
-	  $(call check,ctrl-lanes$(lanes)-verilator-build,cd $(ROOT) && mkdir -p $(CTRL_BUILD)/verilator$(lanes) && $(VERILATOR) $(VERILATOR_FLAGS) $(call ctrl_defines,$(lanes)) -f $(CTRL_LIST) --top-module tb -Mdir $(CTRL_BUILD)/verilator$(lanes) -o vtb) \
-	  $(foreach t,$(VERILATOR_TESTS_$(lanes)),$(call check,ctrl-$(t)-lanes$(lanes)-verilator,cd $(ROOT) && $(CTRL_BUILD)/verilator$(lanes)/vtb +verilator+seed+1 +verilator+error+limit+1000 +test=$(t) +seed=1 && grep -q '^PASS ctrl' $(LOG_DIR)/ctrl-$(t)-lanes$(lanes)-verilator.log))) \
+	  $(call check,ctrl-lanes$(lanes)-verilator-build,cd $(ROOT) && mkdir -p $(CTRL_BUILD)/verilator$(lanes) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) $(call ctrl_defines,$(lanes)) -f $(CTRL_LIST) --top-module tb -Mdir $(CTRL_BUILD)/verilator$(lanes) -o vtb) \
+	  $(foreach t,$(VERILATOR_TESTS_$(lanes)),$(call check,ctrl-$(t)-lanes$(lanes)-verilator,cd $(ROOT) && $(CTRL_BUILD)/verilator$(lanes)/vtb +verilator+seed+1 +verilator+error+limit+1000 +test=$(t) +seed=1 $(call VL_COV_RUN,ctrl-$(t)-lanes$(lanes)) && grep -q '^PASS ctrl' $(LOG_DIR)/ctrl-$(t)-lanes$(lanes)-verilator.log))) \
 	exit $$st

@@ -7,6 +7,10 @@ SEEDS ?= 1 2 3
 LANE_BUILDS ?= 16 4
 VERILATOR ?= verilator
 VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4
+
+# Extra Verilator flags and a per-run argument, $(call VL_COV_RUN,NAME), set by the coverage target.
+VL_COV_FLAGS ?=
+VL_COV_RUN ?=
 DUTS = rgl_tx_protect rgl_rx_fec
 FEC_RTL = rtl/rgl_crc64_bytes.v rtl/rgl_rs_parity.v rtl/rgl_rs_correct.v
 
@@ -27,8 +31,8 @@ test-sim:
 test-verilator:
 	@st=0; \
 	$(foreach lanes,$(LANE_BUILDS), \
-	  $(call check,fec-x$(lanes)-verilator-build,cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) +define+FEC_LANES=$(lanes) -f $(FEC_LIST) --top-module tb -Mdir $(FEC_BUILD)/verilator_x$(lanes) -o vtb) \
-	  $(foreach seed,$(SEEDS),$(call check,fec-x$(lanes)-verilator-$(seed),cd $(ROOT) && $(FEC_BUILD)/verilator_x$(lanes)/vtb +verilator+seed+$(seed) +vectors=$(VECTORS) && grep -q '^PASS' $(LOG_DIR)/fec-x$(lanes)-verilator-$(seed).log))) \
+	  $(call check,fec-x$(lanes)-verilator-build,cd $(ROOT) && mkdir -p $(FEC_BUILD) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) +define+FEC_LANES=$(lanes) -f $(FEC_LIST) --top-module tb -Mdir $(FEC_BUILD)/verilator_x$(lanes) -o vtb) \
+	  $(foreach seed,$(SEEDS),$(call check,fec-x$(lanes)-verilator-$(seed),cd $(ROOT) && $(FEC_BUILD)/verilator_x$(lanes)/vtb +verilator+seed+$(seed) +vectors=$(VECTORS) $(call VL_COV_RUN,fec-x$(lanes)-$(seed)) && grep -q '^PASS' $(LOG_DIR)/fec-x$(lanes)-verilator-$(seed).log))) \
 	exit $$st
 
 lint:

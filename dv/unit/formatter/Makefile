@@ -6,6 +6,10 @@ SEEDS ?= 1 2
 LANES_LIST ?= 16 4
 VERILATOR ?= verilator
 VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4
+
+# Extra Verilator flags and a per-run argument, $(call VL_COV_RUN,NAME), set by the coverage target.
+VL_COV_FLAGS ?=
+VL_COV_RUN ?=
 UNPACKER_RTL = rtl/rgl_ram_1rw.v rtl/rgl_rx_parse.v rtl/rgl_rx_ring.v rtl/rgl_rx_format.v \
   rtl/rgl_rx_unpacker.v
 
@@ -21,8 +25,8 @@ test-sim:
 
 test-verilator:
 	@st=0; \
-	$(call check,formatter-verilator-build,mkdir -p $(FORMATTER_BUILD)/verilator && cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) -f $(FORMATTER_LIST) --top-module tb -Mdir $(FORMATTER_BUILD)/verilator -o vtb) \
-	$(foreach seed,$(SEEDS),$(call check,formatter-verilator-$(seed),cd $(ROOT) && $(FORMATTER_BUILD)/verilator/vtb +verilator+seed+$(seed) && grep -q '^PASS' $(LOG_DIR)/formatter-verilator-$(seed).log)) \
+	$(call check,formatter-verilator-build,mkdir -p $(FORMATTER_BUILD)/verilator && cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) -f $(FORMATTER_LIST) --top-module tb -Mdir $(FORMATTER_BUILD)/verilator -o vtb) \
+	$(foreach seed,$(SEEDS),$(call check,formatter-verilator-$(seed),cd $(ROOT) && $(FORMATTER_BUILD)/verilator/vtb +verilator+seed+$(seed) $(call VL_COV_RUN,formatter-$(seed)) && grep -q '^PASS' $(LOG_DIR)/formatter-verilator-$(seed).log)) \
 	exit $$st
 
 lint:

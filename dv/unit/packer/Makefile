@@ -10,6 +10,10 @@ PHASE_LEN ?= 4000
 VERILATOR ?= verilator
 VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4
 
+# Extra Verilator flags and a per-run argument, $(call VL_COV_RUN,NAME), set by the coverage target.
+VL_COV_FLAGS ?=
+VL_COV_RUN ?=
+
 packer_args = -f $(PACKER_LIST) --top tb +define+PACKER_LANES=$(1) +phase_len=$(PHASE_LEN)
 
 .PHONY: test test-sim test-verilator lint
@@ -27,8 +31,8 @@ test-sim:
 test-verilator:
 	@st=0; \
 	$(foreach lanes,$(LANE_BUILDS), \
-	  $(call check,packer-lanes$(lanes)-verilator-build,cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) +define+PACKER_LANES=$(lanes) -f $(PACKER_LIST) --top-module tb -Mdir $(PACKER_BUILD)/verilator$(lanes) -o vtb) \
-	  $(foreach seed,$(SEEDS),$(call check,packer-lanes$(lanes)-verilator-$(seed),cd $(ROOT) && $(PACKER_BUILD)/verilator$(lanes)/vtb +verilator+seed+$(seed) +phase_len=$(PHASE_LEN) && grep -q '^PASS' $(LOG_DIR)/packer-lanes$(lanes)-verilator-$(seed).log))) \
+	  $(call check,packer-lanes$(lanes)-verilator-build,cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) +define+PACKER_LANES=$(lanes) -f $(PACKER_LIST) --top-module tb -Mdir $(PACKER_BUILD)/verilator$(lanes) -o vtb) \
+	  $(foreach seed,$(SEEDS),$(call check,packer-lanes$(lanes)-verilator-$(seed),cd $(ROOT) && $(PACKER_BUILD)/verilator$(lanes)/vtb +verilator+seed+$(seed) +phase_len=$(PHASE_LEN) $(call VL_COV_RUN,packer-lanes$(lanes)-$(seed)) && grep -q '^PASS' $(LOG_DIR)/packer-lanes$(lanes)-verilator-$(seed).log))) \
 	exit $$st
 
 lint:

@@ -4,10 +4,14 @@ REGS_LIST = dv/unit/regs/regs.f
 REGS_SEEDS ?= 1 2 3
 REGS_VL_DIR = $(BUILD_DIR)/unit-regs/verilator
 
+# Extra Verilator flags and a per-run argument, $(call VL_COV_RUN,NAME), set by the coverage target.
+VL_COV_FLAGS ?=
+VL_COV_RUN ?=
+
 # The same testbench under Verilator, for coverage later.
 regs_verilator = cd $(ROOT) && mkdir -p $(REGS_VL_DIR) && verilator --binary --timescale 1ns/1ps --timing --assert -Wno-fatal -Wno-lint \
-  -Wno-style --top-module tb_regs -Mdir $(REGS_VL_DIR) -f $(REGS_LIST) >/dev/null && \
-  $(REGS_VL_DIR)/Vtb_regs +verilator+seed+$(1)
+  -Wno-style $(VL_COV_FLAGS) --top-module tb_regs -Mdir $(REGS_VL_DIR) -f $(REGS_LIST) >/dev/null && \
+  $(REGS_VL_DIR)/Vtb_regs +verilator+seed+$(1) $(call VL_COV_RUN,regs-$(1))
 
 .PHONY: test test-sim test-verilator
 test:

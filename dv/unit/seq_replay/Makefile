@@ -10,6 +10,10 @@ PHASE_LEN ?= 2000
 VERILATOR ?= verilator
 VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4
 
+# Extra Verilator flags and a per-run argument, $(call VL_COV_RUN,NAME), set by the coverage target.
+VL_COV_FLAGS ?=
+VL_COV_RUN ?=
+
 seq_args = -f $(SEQ_LIST) --top tb +phase_len=$(PHASE_LEN)
 
 .PHONY: test test-sim test-verilator lint
@@ -27,8 +31,8 @@ test-sim:
 
 test-verilator:
 	@st=0; \
-	$(call check,seq_replay-verilator-build,cd $(ROOT) && mkdir -p $(SEQ_BUILD) && $(VERILATOR) $(VERILATOR_FLAGS) -f $(SEQ_LIST) --top-module tb -Mdir $(SEQ_BUILD)/verilator -o vtb) \
-	$(foreach seed,$(SEEDS),$(call check,seq_replay-verilator-$(seed),cd $(ROOT) && $(SEQ_BUILD)/verilator/vtb +verilator+seed+$(seed) +phase_len=$(PHASE_LEN) && grep -q '^PASS' $(LOG_DIR)/seq_replay-verilator-$(seed).log)) \
+	$(call check,seq_replay-verilator-build,cd $(ROOT) && mkdir -p $(SEQ_BUILD) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) -f $(SEQ_LIST) --top-module tb -Mdir $(SEQ_BUILD)/verilator -o vtb) \
+	$(foreach seed,$(SEEDS),$(call check,seq_replay-verilator-$(seed),cd $(ROOT) && $(SEQ_BUILD)/verilator/vtb +verilator+seed+$(seed) +phase_len=$(PHASE_LEN) $(call VL_COV_RUN,seq_replay-$(seed)) && grep -q '^PASS' $(LOG_DIR)/seq_replay-verilator-$(seed).log)) \
 	exit $$st
 
 lint:
