@@ -28,8 +28,8 @@ of the design. A test marked planned is not written yet.
        are freed. A flit read for a selective resend moves to a two-entry side
        store and frees its row. The window counts rows in use and keeps the
        span below 512.
-     - planned, goodput at 1E-3 uncorrectable flits on a 175-cycle round
-       trip, both builds
+     - goodput (large build), which measures 0.85 to 0.96 and is a known
+       issue; the small build is planned
    * - F2
      - A one-bit error in the length field of a prefix is corrected and the
        flit passes the CRC, but the prefix parse had already used the
@@ -38,8 +38,7 @@ of the design. A test marked planned is not written yet.
      - serious
      - Correction happens in the same stage as the syndromes, and prefixes
        are decoded only from corrected words.
-     - planned, directed errors in prefix, length and padding words, and
-       random errors, against the reference model
+     - fec_directed, fec_correctable, ber_default
    * - F3
      - The one-flit carry loop of the prefix parse chains up to 59 adds (all
        padding) or 29 (4-byte packets) in one cycle at x16, about 32 ns
@@ -119,7 +118,8 @@ of the design. A test marked planned is not written yet.
        the first beat after ``phy_ready`` rises, and each receiver restarts
        beat phase and flit index on its first valid beat. Sequence, replay,
        hold and credit state are kept.
-     - planned, retraining with beats lost in the channel at every width
+     - retrain_beats_lost and lane_drop_retrain at x16; other widths are
+       planned
    * - F11
      - Flit 100 and its selective resend are lost while the receiver holds
        101 to 355. A go-back-N from 100 then delivers 100, and the held 101
@@ -130,9 +130,8 @@ of the design. A test marked planned is not written yet.
        every good arrival goes to its slot. An arrival whose slot is valid or
        that is older than the release pointer is a duplicate. Slots store
        their sequence number and release on a tag match.
-     - the replay and sequencer unit test with random loss, and the slot
-       pipeline model (``make model``); the directed top-level double loss is
-       a known issue
+     - double_loss_gbn, the replay and sequencer unit test with random loss,
+       and the slot pipeline model (``make model``)
    * - F12
      - Three words of an open packet are left at the end of a flit, short of
        a full segment, and then the client idles. The rule that a segment without an end must be
