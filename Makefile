@@ -31,8 +31,8 @@ export KNOWN_FAIL
 
 # MUTANTS
 # Units whose rows of dv/mutants/mutants.tsv run; a unit joins once its own
-# tests pass.
-MUTANT_UNITS ?= tx_packer tx_protect replay lane_stripe width_ctrl rx_fec rx_sequencer rx_unpacker flow_control regs
+# tests pass. The registers drew no row of the 30.
+MUTANT_UNITS ?= tx_packer tx_protect replay lane_stripe width_ctrl rx_fec rx_sequencer rx_unpacker flow_control
 MUTANT_JOBS ?= $(shell nproc)
 
 # LINT
