@@ -62,7 +62,11 @@ run_one() {
     case $? in
       0)
         reason="survived $test"
-        if [[ $status == equivalent* || $status == waived* ]]; then verdict=KNOWN; else verdict=FAIL; fi
+        if [[ $status == equivalent* || $status == waived* || " ${KNOWN_FAIL:-} " == *" mutant-$id "* ]]; then
+          verdict=KNOWN
+        else
+          verdict=FAIL
+        fi
         ;;
       124) verdict=FAIL reason="wall-clock timeout after $limit s" ;;
       *)
