@@ -315,19 +315,17 @@ module rgl_replay #(
       t2_kind_reg  <= KIND_NOP;
       t2_copy_reg  <= 1'b0;
       t2_side_reg  <= 1'b0;
-    end else if (link_reset) begin
-      t2_valid_reg <= tx_run;
-      t2_first_reg <= tx_run & tx_slot_start;
-      t2_kind_reg  <= KIND_NOP;
-      t2_copy_reg  <= 1'b0;
-      t2_side_reg  <= 1'b0;
     end else begin
       t2_valid_reg <= tx_run;
       t2_first_reg <= tx_run & tx_slot_start;
-      t2_kind_reg  <= slot_kind;
+      t2_kind_reg  <= link_reset ? KIND_NOP : slot_kind;
       if (decide) begin
         t2_copy_reg <= sel_copy;
         t2_side_reg <= (pick_sel & sel_from_side) | (pick_gbn & (gbn_in_side0 | gbn_in_side1));
+      end
+      if (link_reset) begin
+        t2_copy_reg <= 1'b0;
+        t2_side_reg <= 1'b0;
       end
     end
   end
@@ -369,20 +367,14 @@ module rgl_replay #(
       t3_copy_reg <= 1'b0;
       t3_side_reg <= 1'b0;
       t3_payload_reg <= 1'b0;
-    end else if (link_reset) begin
-      t3_valid_reg <= t2_valid_reg;
-      t3_first_reg <= t2_first_reg;
-      t3_kind_reg <= KIND_NOP;
-      t3_copy_reg <= 1'b0;
-      t3_side_reg <= 1'b0;
-      t3_payload_reg <= 1'b0;
     end else begin
       t3_valid_reg <= t2_valid_reg;
       t3_first_reg <= t2_first_reg;
-      t3_kind_reg  <= t2_kind_reg;
-      t3_copy_reg  <= t2_read & t2_copy_reg;
-      t3_side_reg  <= t2_side_reg;
-      if (t2_valid_reg && t2_first_reg) t3_payload_reg <= (t2_resend & active) | t2_write;
+      t3_kind_reg  <= link_reset ? KIND_NOP : t2_kind_reg;
+      t3_copy_reg  <= ~link_reset & t2_read & t2_copy_reg;
+      t3_side_reg  <= ~link_reset & t2_side_reg;
+      if (link_reset) t3_payload_reg <= 1'b0;
+      else if (t2_valid_reg && t2_first_reg) t3_payload_reg <= (t2_resend & active) | t2_write;
       else if (t2_write) t3_payload_reg <= 1'b1;
     end
   end
