@@ -7,9 +7,10 @@ SMALL_BUILD ?= 1
 BUILDS = $(strip 16 $(if $(filter 1,$(SMALL_BUILD)),4))
 
 # TESTS
-# Every folder dv/unit/NAME/ holds a Makefile whose target test runs that
-# unit's tests (check unit-NAME). Each of TOP_TESTS is one run of dv/tb
-# (check top-NAME) on TOP_SEED; the names follow the test plan.
+# Every folder dv/unit/NAME/ holds a Makefile whose target test-sim runs that
+# unit's tests under the simulator (check unit-NAME); its target test-verilator
+# runs the same tests under Verilator, for make coverage. Each of TOP_TESTS is
+# one run of dv/tb (check top-NAME) on TOP_SEED; the names follow the test plan.
 UNIT_TESTS = $(patsubst dv/unit/%/,%,$(wildcard dv/unit/*/))
 TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   reset_a_mid_traffic reset_b_mid_traffic apb_after_reset \
@@ -80,9 +81,9 @@ test:
 	exit $$st
 
 unit-%:
-	@st=0; $(call check,unit-$*,$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$* test) exit $$st
+	@st=0; $(call check,unit-$*,$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$* test-sim) exit $$st
 
-# a unit's tests under the simulator alone, as the mutants run them
+# the same, under the name the mutant table uses
 usim-%:
 	@st=0; $(call check,usim-$*,$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$* test-sim) exit $$st
 
