@@ -185,3 +185,108 @@ Events
 
 Each unit reports events as one-cycle pulses, at most one per counter per
 cycle. ``rgl_link`` gathers them into the counter vector of the registers.
+
+Small build beat datapath
+-------------------------
+
+On the small build the FEC and CRC work on 64-byte beats, in
+``rgl_tx_beat_protect`` and ``rgl_rx_beat_fec``. Beat *b* (0 to 3) is flit
+bytes 64b to 64b+63, and beat byte *o* lies in interleave (b + o) mod 3,
+because 64 is 1 mod 3. The bytes of one residue class of *o* therefore share an
+interleave within a beat, so each unit has one constant tree per class that
+serves every beat, and only the interleave that a class feeds changes with
+*b*. The two units are tested alone (``make -C dv/unit/fec test-sim``).
+``rgl_tx_protect``, ``rgl_rx_fec``, the replay rows, the lane striper, the
+sequencer and the unpacker still handle whole flits, and the interface below is
+what they must present and take once they change to beats.
+
+Both units take beats with ``s_beat_valid`` and ``s_beat_index`` in order,
+0 to 3, at most one per cycle, with any gap between beats (none at x4, one
+cycle at x2, three at x1). A flit may be cut short, and the next one then
+starts at beat 0, which restarts the accumulators; after reset the first beat
+must be beat 0. The bound checkers assert this order.
+
+Transmit
+~~~~~~~~
+
+===================  =====  ==================================================
+port                 dir    meaning
+===================  =====  ==================================================
+``s_beat_data``      in     512-bit beat; in beat 3 bytes 192 to 241 (link
+                            payload included), bytes 242 to 255 ignored
+``s_beat_valid``     in     a beat is presented
+``s_beat_index``     in     beat index 0 to 3
+``m_beat_data``      out    the beat one cycle later, with the CRC field in
+                            bytes 242 to 249 and the parity in 250 to 255 of
+                            beat 3; other bytes unchanged
+``m_beat_valid``     out    registered, exactly one cycle after ``s_beat_valid``
+``m_beat_index``     out    index of the beat on ``m_beat_data``
+===================  =====  ==================================================
+
+The unit keeps the CRC register and the three RS remainders between beats.
+Beats 0 to 2 advance the CRC over their 64 bytes (beat 0 from all ones) and
+each remainder of m(x) x^2 mod g(x) as R x^k + T, where *k* is the interleave's
+symbols in the beat and *T* the class term. Beat 3 completes the CRC over bytes
+192 to 241, places the field, and completes the remainders with the field and
+with zeros in place of the parity, which leaves parity times x^2. The parity is
+that times x^253 (x^255 = 1 mod g). Both steps of beat 3 fall in its input
+cycle, so the protect stage is one register deep.
+
+For integration the beat enters in T2 of its share from the packer's flit
+register (or from the replay row for a resend), and ``m_beat_*`` is the T3
+beat that the lane striper registers into ``phy_tx_data`` in T4. Share *k*
+then leaves 3 cycles after its share cycle, which leaves 3 of the small
+build's 6 for the rest of its transmit path. The link payload must be in beat
+3 by that beat's T2. Because a resent flit goes through the same
+accumulation, the replay rows need not store CRC or parity terms.
+
+Receive
+~~~~~~~
+
+===================  =====  ==================================================
+port                 dir    meaning
+===================  =====  ==================================================
+``s_beat_data``      in     512-bit received beat, from a register (stage 1)
+``s_beat_valid``     in     a beat is presented
+``s_beat_index``     in     beat index 0 to 3; beat 3 is presented in R1
+``m_beat_data``      out    corrected beat *b* in R2 + *b*, registered
+``m_beat_valid``     out    high in R2 to R5 of every flit that reached beat 3
+``m_beat_index``     out    index of the beat on ``m_beat_data``
+``flit_count``       out    corrected used-word count, valid from R2 (with
+                            beat 0) until the next flit's R2
+``lp_valid``         out    R4, one pulse per flit
+``good``             out    R4, the flit passed correction and the CRC
+``lp``               out    R4, corrected link payload
+``ev_corrected``     out    R4, good and at least one byte corrected
+``ev_bad``           out    R4, not good
+===================  =====  ==================================================
+
+The cycle names are those of the receive table above, with R1 the cycle in
+which beat 3 is on ``s_beat_data``. The outputs at R2 and R4 thus come in the
+same cycles as ``fe_flit_words`` and ``fe_good`` of ``rgl_rx_fec``, and beats
+1 to 3 follow beat 0 one per cycle.
+
+=====  =====================================================================
+cycle  work
+=====  =====================================================================
+<R1    beats 0 to 2 stored; per-class terms T0 and T1 and the CRC over 64
+       bytes advance S0 = S0 + T0, S1 = S1 alpha^k + T1 and the CRC register
+R1     beat 3 completes S0, S1 and the CRC over bytes 192 to 241; beat 0 and
+       the link payload bytes are corrected; syndromes, the CRC XOR the
+       received field, and the corrected link payload registered
+R2     alpha^k = S1/S0 through a log table, the code bound k < n, and the
+       uncorrectable cases (one syndrome zero, or k >= n); beat 1 corrected
+R3     the CRC check adds, for each corrected interleave, the term e(x)
+       x^(8(249-p)) mod P of its value e at byte p (0 for parity bytes),
+       taken from a table by k; beat 2 corrected
+R4     ``good``, ``lp`` and the events registered; beat 3 corrected
+=====  =====================================================================
+
+Correction compares alpha^d (alpha^D S0) with S1 for each of a beat's 64
+bytes, where D is the degree of the class's last byte in that beat and *d*
+the byte's distance from it. One bank of 64 compares therefore serves every
+beat, and it is free again before the next flit's R1, because a flit takes
+four beats. The depth is the same whether nothing or three bytes are
+corrected. A beat is held in its own register until its correction cycle,
+and at one beat per cycle the next flit's beat *b* arrives just after it is
+read.

@@ -4,6 +4,12 @@ rtl/rgl_tx_packer.v
 rtl/rgl_crc64_bytes.v
 rtl/rgl_rs_parity.v
 rtl/rgl_rs_correct.v
+rtl/rgl_rs_beat_syndrome.v
+rtl/rgl_rs_beat_remainder.v
+rtl/rgl_rs_beat_correct.v
+rtl/rgl_rx_beat_crc_term.v
+rtl/rgl_tx_beat_protect.v
+rtl/rgl_rx_beat_fec.v
 rtl/rgl_tx_protect.v
 rtl/rgl_replay.v
 rtl/rgl_lane_stripe.v
