@@ -229,13 +229,53 @@ module rgl_tx_packer #(
     end
   end
 
+  // T1: QUEUE, less the words placed in the last cycle
+  // The queue register takes the stream before placement and the placed words are shifted
+  // out here a cycle later, so slot_new, which arrives late, never reaches the queue
+  // register. One shift leg per share size: the full share and the last share of each width.
+  reg  [             WIDTHS-1:0] drop_full_reg;
+  reg  [             WIDTHS-1:0] drop_last_reg;
+  wire [WIDTHS*DEPTH*WORD_W-1:0] leg_left;
+  reg  [       DEPTH*WORD_W-1:0] queue_kept;
+
+  genvar g;
+  generate
+    for (g = 0; g < WIDTHS; g = g + 1) begin : g_width
+      localparam SPAN = (4 * LANES) >> g;
+      localparam LAST = PAY - SPAN * ((PAY - 1) / SPAN);
+      wire [DEPTH*WORD_W-1:0] full_left;
+      wire [DEPTH*WORD_W-1:0] last_left;
+
+      if (SPAN < PAY) begin : g_full
+        assign full_left = queue_reg >> (WORD_W * SPAN);
+      end else begin : g_single
+        assign full_left = {DEPTH * WORD_W{1'b0}};
+      end
+      assign last_left = queue_reg >> (WORD_W * LAST);
+      assign leg_left[g*DEPTH*WORD_W+:DEPTH*WORD_W] =
+          ({DEPTH * WORD_W{drop_full_reg[g]}} & full_left) |
+          ({DEPTH * WORD_W{drop_last_reg[g]}} & last_left);
+    end
+  endgenerate
+
+  always @(*) begin
+    if (drop_full_reg == {WIDTHS{1'b0}} && drop_last_reg == {WIDTHS{1'b0}}) begin
+      queue_kept = queue_reg;
+    end else begin
+      queue_kept = {DEPTH * WORD_W{1'b0}};
+      for (c = 0; c < WIDTHS; c = c + 1) begin
+        queue_kept = queue_kept | leg_left[c*DEPTH*WORD_W+:DEPTH*WORD_W];
+      end
+    end
+  end
+
   // T1: STREAM, queued words then the stage-1 beat
   // Words above the queue count are zero, so the beat is merged by OR.
   wire [DEPTH*WORD_W-1:0] stage_shifted;
   wire [DEPTH*WORD_W-1:0] stream;
 
   assign stage_shifted = {{(DEPTH - BEAT_MAX) * WORD_W{1'b0}}, compact} << (WORD_W * queue_count_reg);
-  assign stream = queue_reg | stage_shifted;
+  assign stream = queue_kept | stage_shifted;
 
   // read window, a shorter shifter for the share
   localparam WIN_SRC = (BEAT_MAX < SHARE_MAX) ? BEAT_MAX : SHARE_MAX;
@@ -247,7 +287,7 @@ module rgl_tx_packer #(
   assign window_stage = queue_long ? {SHARE_MAX * WORD_W{1'b0}} :
       ({{(SHARE_MAX - WIN_SRC) * WORD_W{1'b0}}, compact[0+:WIN_SRC*WORD_W]} <<
        (WORD_W * queue_count_reg[RW-1:0]));
-  assign window = queue_reg[0+:SHARE_MAX*WORD_W] | window_stage;
+  assign window = queue_kept[0+:SHARE_MAX*WORD_W] | window_stage;
 
   // T1: SHARE GEOMETRY, from registered framing
   wire [      9:0] share_base_full;
@@ -284,13 +324,28 @@ module rgl_tx_packer #(
 
   assign slot_first = tx_run & tx_slot_start;
   assign closed_now = closed_reg & ~slot_first;
-  assign place = tx_run & slot_new & ~closed_now & ~link_reset & ~share_none;
+  // Everything below is computed for both outcomes of slot_new, which arrives late from
+  // the slot scheduler, and selected by it just ahead of the registers.
+  wire          place_if;  // place when the slot is new data
+  wire [   5:0] placed_if;
+  wire [   5:0] count_end;
+  wire [QW-1:0] count_if;
+  wire [QW-1:0] count_idle;
+
+  assign place_if = tx_run & ~closed_now & ~link_reset & ~share_none;
+  assign place = place_if & slot_new;
   assign available = queue_count_reg + {{(QW - OW) {1'b0}}, stage_count_reg};
   assign short = available < {{(QW - 6) {1'b0}}, share_size};
-  assign placed = place ? (short ? available[5:0] : share_size) : 6'd0;
+  assign placed_if = place_if ? (short ? available[5:0] : share_size) : 6'd0;
+  assign placed = slot_new ? placed_if : 6'd0;
+  assign count_end = share_base + placed_if;
   assign stream_open = client_open_reg & ~drop_reg;
+  assign count_if = available - {{(QW - 6) {1'b0}}, placed_if};
+  assign count_idle = available;
 
   reg [`RGL_PAY_BITS-1:0] flit_next;
+  reg [`RGL_PAY_BITS-1:0] flit_if;
+  reg [`RGL_PAY_BITS-1:0] flit_idle;
   reg [       WORD_W-1:0] share_word;
 
   always @(*) begin
@@ -301,14 +356,18 @@ module rgl_tx_packer #(
           share_word = share_word | ({WORD_W{base_hot[m]}} & window[(p-4*m)*WORD_W+:WORD_W]);
         end
       end
-      if (place && p[6:0] >= {1'b0, share_base} && p[6:0] < share_end) begin
-        flit_next[p*WORD_W+:WORD_W] = share_word;
-      end else if (slot_first || link_reset || !rst_n) begin
-        flit_next[p*WORD_W+:WORD_W] = {WORD_W{1'b0}};
+      if (slot_first || link_reset || !rst_n) begin
+        flit_idle[p*WORD_W+:WORD_W] = {WORD_W{1'b0}};
       end else begin
-        flit_next[p*WORD_W+:WORD_W] = flit_reg[p*WORD_W+:WORD_W];
+        flit_idle[p*WORD_W+:WORD_W] = flit_reg[p*WORD_W+:WORD_W];
+      end
+      if (place_if && p[6:0] >= {1'b0, share_base} && p[6:0] < share_end) begin
+        flit_if[p*WORD_W+:WORD_W] = share_word;
+      end else begin
+        flit_if[p*WORD_W+:WORD_W] = flit_idle[p*WORD_W+:WORD_W];
       end
     end
+    flit_next = slot_new ? flit_if : flit_idle;
   end
 
   always @(posedge clk) begin
@@ -316,50 +375,27 @@ module rgl_tx_packer #(
   end
 
   // T1: QUEUE UPDATE
-  // One shift leg per share size: the full share and the last share of
-  // each width, selected from registered framing ahead of slot_new.
-  wire [WIDTHS*DEPTH*WORD_W-1:0] leg_left;
-  wire [       DEPTH*WORD_W-1:0] stream_left;
-  reg  [       DEPTH*WORD_W-1:0] stream_or;
-  reg  [       DEPTH*WORD_W-1:0] queue_next;
-
-  genvar g;
-  generate
-    for (g = 0; g < WIDTHS; g = g + 1) begin : g_width
-      localparam SPAN = (4 * LANES) >> g;
-      localparam LAST = PAY - SPAN * ((PAY - 1) / SPAN);
-      wire [DEPTH*WORD_W-1:0] full_left;
-      wire [DEPTH*WORD_W-1:0] last_left;
-
-      if (SPAN < PAY) begin : g_full
-        assign full_left = stream >> (WORD_W * SPAN);
-      end else begin : g_single
-        assign full_left = {DEPTH * WORD_W{1'b0}};
-      end
-      assign last_left = stream >> (WORD_W * LAST);
-      assign leg_left[g*DEPTH*WORD_W+:DEPTH*WORD_W] =
-          (tx_width != g) ? {DEPTH * WORD_W{1'b0}} : (share_last ? last_left : full_left);
-    end
-  endgenerate
-
-  always @(*) begin
-    stream_or = {DEPTH * WORD_W{1'b0}};
-    for (c = 0; c < WIDTHS; c = c + 1) begin
-      stream_or = stream_or | leg_left[c*DEPTH*WORD_W+:DEPTH*WORD_W];
-    end
-  end
-
-  assign stream_left = stream_or;
+  reg  [DEPTH*WORD_W-1:0] queue_next;
+  wire [      WIDTHS-1:0] width_hot;
+  wire [      WIDTHS-1:0] drop_full_next;
+  wire [      WIDTHS-1:0] drop_last_next;
 
   always @(*) begin
     if (link_reset || !rst_n) begin
       queue_next = {DEPTH * WORD_W{1'b0}};
-    end else if (place) begin
-      queue_next = stream_left;
     end else begin
       queue_next = stream;
     end
   end
+
+  generate
+    for (g = 0; g < WIDTHS; g = g + 1) begin : g_drop
+      assign width_hot[g] = tx_width == g;
+    end
+  endgenerate
+
+  assign drop_full_next = {WIDTHS{place & ~share_last}} & width_hot;
+  assign drop_last_next = {WIDTHS{place & share_last}} & width_hot;
 
   always @(posedge clk) begin
     queue_reg <= queue_next;
@@ -367,8 +403,12 @@ module rgl_tx_packer #(
 
   // CONTROL REGISTERS
   wire [QW-1:0] queue_count_next;
+  wire below_if;
+  wire below_idle;
 
-  assign queue_count_next = available - {{(QW - 6) {1'b0}}, placed};
+  assign queue_count_next = slot_new ? count_if : count_idle;
+  assign below_if = keep ? (count_if < LIMIT_STAGED[QW-1:0]) : (count_if < THRESHOLD[QW-1:0]);
+  assign below_idle = keep ? (count_idle < LIMIT_STAGED[QW-1:0]) : (count_idle < THRESHOLD[QW-1:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -379,6 +419,8 @@ module rgl_tx_packer #(
       stage_count_reg <= {OW{1'b0}};
       closed_reg      <= 1'b0;
       count_reg       <= {`RGL_COUNT_W{1'b0}};
+      drop_full_reg   <= {WIDTHS{1'b0}};
+      drop_last_reg   <= {WIDTHS{1'b0}};
       share_valid_reg <= 1'b0;
       share_reg       <= 4'd0;
       done_reg        <= 1'b0;
@@ -386,6 +428,8 @@ module rgl_tx_packer #(
       client_open_reg <= open_now;
       drop_reg        <= link_reset ? open_now : (drop_reg & open_now);
       stage_count_reg <= keep ? beat_count : {OW{1'b0}};
+      drop_full_reg   <= link_reset ? {WIDTHS{1'b0}} : drop_full_next;
+      drop_last_reg   <= link_reset ? {WIDTHS{1'b0}} : drop_last_next;
       share_valid_reg <= tx_run;
       share_reg       <= tx_share;
       done_reg        <= tx_run & tx_slot_end;
@@ -395,8 +439,7 @@ module rgl_tx_packer #(
         below_reg       <= 1'b1;
       end else begin
         queue_count_reg <= queue_count_next;
-        below_reg <= keep ? (queue_count_next < LIMIT_STAGED[QW-1:0]) :
-            (queue_count_next < THRESHOLD[QW-1:0]);
+        below_reg       <= slot_new ? below_if : below_idle;
       end
 
       if (link_reset) begin
@@ -410,7 +453,7 @@ module rgl_tx_packer #(
       if (link_reset) begin
         count_reg <= {`RGL_COUNT_W{1'b0}};
       end else if (placed != 6'd0) begin
-        count_reg <= share_base + placed;
+        count_reg <= count_end;
       end else if (slot_first) begin
         count_reg <= {`RGL_COUNT_W{1'b0}};
       end

@@ -5,7 +5,8 @@ module rgl_tx_packer_checker #(
     parameter int QW = 8,
     parameter int OW = 7,
     parameter int DEPTH = 202,
-    parameter int BEAT_MAX = 72
+    parameter int BEAT_MAX = 72,
+    parameter int WIDTHS = 4
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -35,6 +36,8 @@ module rgl_tx_packer_checker #(
     input logic [              5:0] placed,
     input logic [              5:0] share_size,
     input logic                     closed_now,
+    input logic [     DEPTH*32-1:0] queue_kept,
+    input logic [     2*WIDTHS-1:0] drops,
     input logic [           1887:0] flit_words,
     input logic [              5:0] flit_count,
     input logic                     flit_done
@@ -133,6 +136,16 @@ module rgl_tx_packer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(stage_count) <= BEAT_MAX && int'(beat_count) <= BEAT_MAX);
 
+  // The stage-1 beat is merged into the queue by OR, so every queued word at
+  // and above the count must be zero.
+  a_queue_zero_above :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_kept >> (32 * int'(queue_count))) == '0);
+
+  // Placed words are dropped from the queue by one shift leg at most.
+  a_one_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(drops));
+
   a_queue_next :
   assert property (@(posedge clk) disable iff (!rst_n) !link_reset |=> queue_count == $past(
       available - QW'(placed)
@@ -161,7 +174,8 @@ bind rgl_tx_packer rgl_tx_packer_checker #(
     .QW(QW),
     .OW(OW),
     .DEPTH(DEPTH),
-    .BEAT_MAX(BEAT_MAX)
+    .BEAT_MAX(BEAT_MAX),
+    .WIDTHS(WIDTHS)
 ) u_rgl_tx_packer_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -191,6 +205,8 @@ bind rgl_tx_packer rgl_tx_packer_checker #(
     .placed(placed),
     .share_size(share_size),
     .closed_now(closed_now),
+    .queue_kept(queue_kept),
+    .drops({drop_full_reg, drop_last_reg}),
     .flit_words(flit_words),
     .flit_count(flit_count),
     .flit_done(flit_done)

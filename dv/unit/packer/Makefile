@@ -31,7 +31,7 @@ test-sim:
 test-verilator:
 	@st=0; \
 	$(foreach lanes,$(LANE_BUILDS), \
-	  $(call check,packer-lanes$(lanes)-verilator-build,cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) +define+PACKER_LANES=$(lanes) -f $(PACKER_LIST) --top-module tb -Mdir $(PACKER_BUILD)/verilator$(lanes) -o vtb) \
+	  $(call check,packer-lanes$(lanes)-verilator-build,cd $(ROOT) && mkdir -p $(PACKER_BUILD) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) +define+PACKER_LANES=$(lanes) -f $(PACKER_LIST) --top-module tb -Mdir $(PACKER_BUILD)/verilator$(lanes) -o vtb) \
 	  $(foreach seed,$(SEEDS),$(call check,packer-lanes$(lanes)-verilator-$(seed),cd $(ROOT) && $(PACKER_BUILD)/verilator$(lanes)/vtb +verilator+seed+$(seed) +phase_len=$(PHASE_LEN) $(call VL_COV_RUN,packer-lanes$(lanes)-$(seed)) && grep -q '^PASS' $(LOG_DIR)/packer-lanes$(lanes)-verilator-$(seed).log))) \
 	exit $$st
 
