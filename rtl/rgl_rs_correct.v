@@ -54,22 +54,35 @@ module rgl_rs_correct #(
   assign syndrome1_set = |syndrome1;
 
   // LOCATE AND CORRECT
-  // Symbol s is in error when alpha^degree * S0 equals S1. A constant multiply and compare
-  // per symbol keeps the locate flat instead of going through a log table.
+  // Symbol s of degree d is in error when alpha^d * S0 equals S1. Bit q of alpha^d * S0 is
+  // the parity of S0 under row q of the constant matrix, taken as the parity of the low
+  // nibble plus that of the high nibble. The 30 nibble parities are shared by every symbol,
+  // so S0 drives a few gates instead of a multiplier per symbol.
+  wire [15:0] parity_low;  // bit m: parity of S0[3:0] & m
+  wire [15:0] parity_high;  // bit m: parity of S0[7:4] & m
 
+  genvar m;
   generate
+    for (m = 0; m < 16; m = m + 1) begin : g_nibble
+      localparam [3:0] MASK = m;
+      assign parity_low[m]  = ^(syndrome0[3:0] & MASK);
+      assign parity_high[m] = ^(syndrome0[7:4] & MASK);
+    end
+
     for (s = 0; s < SYMBOLS; s = s + 1) begin : g_symbol
       localparam [63:0] MATRIX = gf_const_matrix(gf_alpha_pow(SYMBOLS - 1 - s));
       wire [7:0] expected;
+      wire match;
       for (q = 0; q < 8; q = q + 1) begin : g_bit
-        assign expected[q] = ^(syndrome0 & MATRIX[8*q+7:8*q]);
+        localparam [7:0] ROW = MATRIX[8*q+7:8*q];
+        assign expected[q] = parity_low[ROW[3:0]] ^ parity_high[ROW[7:4]];
       end
-      assign located[s] = syndrome0_set & (expected == syndrome1);
+      assign match = expected == syndrome1;
+      assign located[s] = syndrome0_set & match;
       if (s < SYMBOLS - 2) begin : g_data
-        assign data[8*s+7:8*s] = codeword[8*s+7:8*s] ^ ({8{located[s]}} & syndrome0);
+        assign data[8*s+7:8*s] = match ? codeword[8*s+7:8*s] ^ syndrome0 : codeword[8*s+7:8*s];
       end
     end
   endgenerate
-
 
 endmodule
