@@ -5,7 +5,7 @@ BUILD ?= $(abspath ../build/replay/model)
 RUN = BUILD=$(BUILD) ./run_model.sh
 
 CHECKS = protocol-data protocol-init protocol-live pipeline-tx pipeline-rx \
-  counterexample-epoch counterexample-distance
+  counterexample-epoch counterexample-distance counterexample-distance-commit
 
 .PHONY: all $(CHECKS) clean
 
@@ -36,7 +36,11 @@ counterexample-epoch:
 	@$(RUN) replay_protocol.m counterexample-epoch "ack beyond" DATA_LIMIT=2 MAX_DOWNS=1 EPOCH_RULE=false CHECK_LIVENESS=false
 
 counterexample-distance:
-	@$(RUN) replay_protocol.m counterexample-distance "needed flits are held or stored" DATA_LIMIT=0 MAX_DOWNS=0 DISTANCE_RULE=false HOLD_ROOM=1 CHECK_LIVENESS=false
+	@$(RUN) replay_protocol.m counterexample-distance "needed flits are held or stored" DATA_LIMIT=0 MAX_DOWNS=0 DISTANCE_RULE=false HOLD_ROOM=1 ACK_COMMIT=false CHECK_LIVENESS=false
+
+# the same fault with the ack at the commit point
+counterexample-distance-commit:
+	@$(RUN) replay_protocol.m counterexample-distance-commit "receiver never ahead of the sender" DATA_LIMIT=0 MAX_DOWNS=0 DISTANCE_RULE=false HOLD_ROOM=1 CHECK_LIVENESS=false
 
 clean:
 	rm -rf $(BUILD)

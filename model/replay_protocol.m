@@ -23,6 +23,16 @@
 -- at the sender, the flit H numbers after it arrives and takes its slot, and
 -- a flit that no end keeps is still needed.
 --
+-- ACK_COMMIT = true makes the cumulative ack the commit point, the first
+-- number after the release pointer that is neither delivered nor held, so it
+-- runs ahead of the release pointer during a release backlog, and measures
+-- the duplicate test from it, the point from which the sender's span is
+-- measured. A held range names the commit point or the highest missing
+-- number, with the last of the run of held numbers after it, and the sender
+-- resends a missing number so named that is neither queued nor in the side
+-- store, which repairs a lost nak. ACK_COMMIT = false is the earlier rule:
+-- the ack is the release pointer and a held range names only it.
+--
 -- EPOCH_RULE = false goes back to a one-bit heard flag in init and to taking
 -- any good non-init flit after a good init flit as the partner's answer, and
 -- gives counterexamples 1 and 2 of README.rst.
@@ -44,6 +54,7 @@ const
   AGE_MAX: 3;             -- 2 * MAX_DOWNS + 1
   DISTANCE_RULE: true;    -- hold only if distance from release pointer < H
   EPOCH_RULE: true;       -- init answer must echo the current init epoch
+  ACK_COMMIT: true;       -- ack and held range start at the first number not held
   CHECK_LIVENESS: false;  -- false leaves only rumur's deadlock check
 
 type
@@ -188,6 +199,19 @@ begin
     return false;
   endif;
   return sq(Rx.slot[s % H_SLOTS]) = s;
+end;
+
+-- distance of the commit point from the release pointer
+function r_commit(): dist_t;
+var c: dist_t;
+begin
+  c := 0;
+  if ACK_COMMIT then
+    while c + 1 < HALF & r_has(c) do
+      c := c + 1;
+    endwhile;
+  endif;
+  return c;
 end;
 
 function r_holding(): boolean;
@@ -479,17 +503,41 @@ begin
   case M_HELD:
     d1 := dseq(p.a, sq(S.base));
     d2 := dseq(p.b, sq(S.base));
-    if d1 != 0 then
+    if !ACK_COMMIT & d1 != 0 then
       Error "held-range missing number is not the cumulative ack";
     endif;
-    if d2 = 0 | d2 >= dn then
+    if d2 <= d1 | d2 >= dn then
       Error "held range beyond the newest flit sent";
     endif;
     for k: 1..SPAN-1 do
-      if k <= d2 then
+      if k > d1 & k <= d2 then
         s_free(addt(S.base, k));
       endif;
     endfor;
+    -- a missing flit neither queued nor in the side store had its nak
+    -- lost; the design does this for the oldest unacknowledged flit only
+    if ACK_COMMIT then
+      t := addt(S.base, d1);
+      inq := false;
+      for i: 0..QLEN-1 do
+        if i < S.qn then
+          if S.q[i] = p.a then
+            inq := true;
+          endif;
+        endif;
+      endfor;
+      for i: 0..SIDE-1 do
+        if !isundefined(S.side[i]) then
+          if S.side[i] = t then
+            inq := true;
+          endif;
+        endif;
+      endfor;
+      if s_stored(t) & !inq & S.qn < QLEN then
+        S.q[S.qn] := p.a;
+        S.qn := S.qn + 1;
+      endif;
+    endif;
   else
   endswitch;
 end;
@@ -512,8 +560,13 @@ var s: seq_t;
 begin
   s := sq(f.tag);
   d := dseq(s, r_rp());
-  if d >= HALF then
-    return;                 -- older, duplicate
+  -- older than the commit point, duplicate; a flit of this session must
+  -- really be delivered or held
+  if dseq(s, (r_rp() + r_commit()) % SEQ) >= HALF then
+    if r_paired() & f.age = Rx.peer_age then
+      Assert r_committed(f.tag) "new flit taken for a duplicate";
+    endif;
+    return;
   endif;
   Assert f.age = Rx.peer_age "flit from another session taken";
   if d = 0 & !r_holding() then
@@ -558,10 +611,12 @@ end;
 -- RECEIVER LINK PAYLOAD
 procedure r_build_lp(var p: lp_t);
 var k: dist_t;
+    c: dist_t;
 begin
   undefine p;
+  c := r_commit();
   p.kind := P_LP;
-  p.ack := r_rp();
+  p.ack := (r_rp() + c) % SEQ;
   p.msg := M_NONE;
   p.imsg := !Rx.seen;
   if Rx.seen then
@@ -572,15 +627,49 @@ begin
     p.echo := Rx.pep;
     return;
   endif;
-  if !r_has(0) & r_has(1) then
-    k := 1;
-    while k + 1 < HALF & r_has(k + 1) do
-      k := k + 1;
-    endwhile;
-    p.msg := M_HELD;
-    p.a := r_rp();
-    p.b := (r_rp() + k) % SEQ;
+end;
+
+-- distance of the first held number after the highest missing one, 0 if
+-- nothing is missing below the highest held number
+function r_top(): dist_t;
+var t: dist_t;
+begin
+  t := 0;
+  for d: 1..HALF-1 do
+    if d < r_hi() & !r_has(d - 1) then
+      t := d;
+    endif;
+  endfor;
+  return t;
+end;
+
+-- held range after the missing number at distance g from the release
+-- pointer, up to the last of the run of held numbers after it
+function r_gap_ok(g: dist_t): boolean;
+begin
+  if !Rx.seen | g + 1 >= HALF then
+    return false;
   endif;
+  if !ACK_COMMIT & g != 0 then
+    return false;
+  endif;
+  if r_has(g) | !r_has(g + 1) then
+    return false;
+  endif;
+  -- the design names the commit point or the highest missing number
+  return g = r_commit() | g + 1 = r_top();
+end;
+
+procedure r_add_held(var p: lp_t; g: dist_t);
+var k: dist_t;
+begin
+  k := g + 1;
+  while k + 1 < HALF & r_has(k + 1) do
+    k := k + 1;
+  endwhile;
+  p.msg := M_HELD;
+  p.a := (r_rp() + g) % SEQ;
+  p.b := (r_rp() + k) % SEQ;
 end;
 
 -- Queued naks for flits already acknowledged are dropped from the state,
@@ -937,17 +1026,23 @@ begin
   s_scrub();
 end;
 
-rule "R sends ack"
-  Rx.link = L_ACTIVE & rn < RCH
-==>
-var p: lp_t;
-begin
-  delivered_now := false;
-  r_build_lp(p);
-  rpush(p);
-  normalize();
-  s_scrub();
-end;
+-- g = H_SLOTS sends the ack alone, as most flits do between held ranges
+ruleset g: 0..H_SLOTS do
+  rule "R sends ack"
+    Rx.link = L_ACTIVE & rn < RCH & (g = H_SLOTS | r_gap_ok(g))
+  ==>
+  var p: lp_t;
+  begin
+    delivered_now := false;
+    r_build_lp(p);
+    if g < H_SLOTS then
+      r_add_held(p, g);
+    endif;
+    rpush(p);
+    normalize();
+    s_scrub();
+  end;
+endruleset;
 
 -- A selective nak for any missing number below the highest held, or for the
 -- expected number (a bad flit can arrive at any time). Sending again at any
@@ -1106,9 +1201,10 @@ invariant "rows hold their own unacknowledged flits"
       (S.row[i] % R_ROWS = i & dtag(S.row[i], S.base) < s_outstanding())
   endforall;
 
+-- the ack the receiver would send lies in the sender's span
 invariant "receiver never ahead of the sender"
   r_paired() ->
-    (dtag(Rx.deliv, S.base) <= s_outstanding());
+    (dtag(addt(Rx.deliv, r_commit()), S.base) <= s_outstanding());
 
 -- data ownership: every flit the receiver still needs is held or stored
 invariant "needed flits are held or stored"

@@ -1,7 +1,7 @@
 #!/bin/sh
 # Usage: run_model.sh MODEL.m NAME EXPECT [CONST=VALUE ...]
 # Checks MODEL.m with rumur, with the named constants changed, in
-# $BUILD/NAME. EXPECT is "pass" (no error may be found) or the text of the
+# $BUILD/NAME, on MODEL_THREADS threads (0, the default, for all). EXPECT is "pass" (no error may be found) or the text of the
 # error the variant must find. Prints PASS or FAIL NAME with the state count.
 set -u
 model=$1
@@ -22,7 +22,7 @@ for kv in "$@"; do
   fi
   sed -i "s/^  $key: [^;]*;/  $key: $value;/" "$src"
 done
-rumur --value-type int32_t --pack-state off "$src" --output "$build/$name.c" || { echo "FAIL $name: rumur"; exit 1; }
+rumur --value-type int32_t --pack-state off --threads "${MODEL_THREADS:-0}" "$src" --output "$build/$name.c" || { echo "FAIL $name: rumur"; exit 1; }
 cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread || { echo "FAIL $name: cc"; exit 1; }
 start=$(date +%s)
 timeout "$limit" "$build/$name" >"$build/$name.log" 2>&1

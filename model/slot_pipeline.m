@@ -20,6 +20,14 @@
 -- slot per cycle; the data reaches the unpacker input one cycle later and
 -- its deliver decision two cycles after that.
 --
+-- The receive half also keeps the commit point (the ack: every number from
+-- the release pointer up to it is held), the held-range run after it, and
+-- the highest gap, with the register updates of the design: walks of one
+-- number a cycle and jumps taken from the valid-slot count. Each held range
+-- the design can build must name only held numbers, and the duplicate test,
+-- measured from the commit point, must drop only flits already delivered,
+-- held or on their way out.
+--
 -- DRAIN_FIRST = false lets a release read win its bank over the parked
 -- write, as first planned; two same-parity holds in a row during a release
 -- then find neither a bank nor the delay register (README.rst).
@@ -97,6 +105,15 @@ var
   u3: rel_t;              -- released flit at R3
   u4: rel_t;              -- released flit at R4
   uin: boolean;           -- ghost, the R2 unpacker input held a release
+  commit: tag_t;          -- first number after rel_ptr not held
+  run: tag_t;             -- last of the run of held numbers after commit
+  top_valid: boolean;
+  top_gap: tag_t;         -- highest missing number below the highest held
+  hi0: dist_t;            -- highest held distance at the start of the cycle
+  dnow: boolean;          -- an arrival was delivered this cycle
+  hold_tag: tag_t;        -- flit held this cycle, undefined if none
+  hold_beyond: boolean;   -- it opened a new gap above the highest held
+  rel_now: tag_t;         -- flit read for release this cycle, if any
   dropped: boolean;
   delivered_now: boolean;
 
@@ -476,6 +493,52 @@ begin
   return h;
 end;
 
+function held_at(t: tag_t): boolean;
+begin
+  if isundefined(slot_valid[sq(t) % H_SLOTS]) then
+    return false;
+  endif;
+  return slot_valid[sq(t) % H_SLOTS] = t;
+end;
+
+-- read for release and not yet delivered
+function in_release(t: tag_t): boolean;
+begin
+  if !isundefined(rel_now) then
+    if rel_now = t then return true; endif;
+  endif;
+  if !isundefined(rd.tag) then
+    if rd.tag = t then return true; endif;
+  endif;
+  if !isundefined(u3.tag) then
+    if u3.tag = t then return true; endif;
+  endif;
+  if !isundefined(u4.tag) then
+    if u4.tag = t then return true; endif;
+  endif;
+  return false;
+end;
+
+function held_count(): 0..H_SLOTS;
+begin
+  return H_SLOTS - free_slots();
+end;
+
+function behind(x: tag_t; y: tag_t): boolean;
+begin
+  return dtag(x, y) = 0 | dtag(x, y) >= HALF;
+end;
+
+-- every number after lo up to hi is held
+procedure check_range(lo: tag_t; hi: tag_t);
+begin
+  for j: 1..HALF-1 do
+    if j <= dtag(hi, lo) then
+      Assert held_at(addt(lo, j)) "held range names a number not held";
+    endif;
+  endfor;
+end;
+
 procedure deliver(t: tag_t);
 begin
   Assert t = deliv "delivered out of order, twice or with wrong data";
@@ -495,8 +558,12 @@ begin
   endif;
   s := sq(f.tag);
   d := (s - sq(rp) + SEQ) % SEQ;
-  if d >= HALF then
-    return;                             -- duplicate
+  -- duplicate test from the commit point
+  if (s - sq(commit) + SEQ) % SEQ >= HALF then
+    Assert dtag(deliv, f.tag) >= 1 & dtag(deliv, f.tag) <= HALF
+      | held_at(f.tag) | in_release(f.tag)
+      "new flit taken for a duplicate";
+    return;
   endif;
   -- the number released this cycle still counts as held
   if (s - sq(rel_ptr) + SEQ) % SEQ >= HALF then
@@ -505,6 +572,7 @@ begin
   if d = 0 & f.upk & !busy then
     deliver(f.tag);
     rel_ptr := addt(rel_ptr, 1);
+    dnow := true;
     return;
   endif;
   if d >= H_SLOTS then
@@ -522,6 +590,8 @@ begin
     ok := free_slots() >= HOLD_ROOM;
   endif;
   if ok then
+    hold_tag := f.tag;
+    hold_beyond := d > hi0;
     slot_valid[i] := f.tag;
     wreq := f.tag;
   else
@@ -565,6 +635,11 @@ begin
   bank := bk;
   deliv := 0;
   rel_ptr := dtag(rel_ptr, k);
+  commit := dtag(commit, k);
+  run := dtag(run, k);
+  if !isundefined(top_gap) then
+    top_gap := dtag(top_gap, k);
+  endif;
   if !isundefined(wdelay) then
     wdelay := dtag(wdelay, k);
   endif;
@@ -615,6 +690,15 @@ begin
   undefine u3;
   undefine u4;
   uin := false;
+  commit := 0;
+  run := 0;
+  top_valid := false;
+  undefine top_gap;
+  undefine hi0;
+  dnow := false;
+  undefine hold_tag;
+  hold_beyond := false;
+  undefine rel_now;
   dropped := false;
   delivered_now := false;
 end;
@@ -691,9 +775,47 @@ ruleset arrive: 0..2; off: 0..H_SLOTS+1 do
       mode: boolean;
       rp0: tag_t;
       rnext: rel_t;
+      c_held: boolean;
+      r_behind: boolean;
+      rbase: tag_t;
+      probe_held: boolean;
+      all_held: boolean;
+      but_one: boolean;
+      c_next: tag_t;
+      u_next: tag_t;
   begin
     delivered_now := false;
     undefine wreq;
+    dnow := false;
+    undefine hold_tag;
+    hold_beyond := false;
+
+    -- COMMIT POINT AND HELD RANGES, from registered state
+    hi0 := hi_dist(rel_ptr);
+    for j: 0..HALF-1 do
+      if j < dtag(commit, rel_ptr) then
+        Assert held_at(addt(rel_ptr, j)) "number before the commit point not held";
+      endif;
+    endfor;
+    Assert dtag(commit, rel_ptr) <= H_SLOTS "commit point beyond the hold slots";
+    c_held := held_at(commit);
+    r_behind := behind(run, commit);
+    if !c_held & !r_behind then
+      check_range(commit, run);
+    endif;
+    if top_valid & held_count() > 0 & !behind(top_gap, commit) & hi0 >= 2 then
+      if dtag(addt(rel_ptr, hi0), top_gap) >= 2 & dtag(addt(rel_ptr, hi0), top_gap) < HALF then
+        check_range(top_gap, addt(rel_ptr, hi0 - 1));
+      endif;
+    endif;
+    all_held := held_count() > 0 & held_count() = hi0;
+    but_one := held_count() > 0 & held_count() + 1 = hi0;
+    if r_behind then
+      rbase := commit;
+    else
+      rbase := run;
+    endif;
+    probe_held := held_at(addt(rbase, 1));
     -- unpacker input select comes from registered state
     mode := any_held() | release_pending();
 
@@ -725,9 +847,13 @@ ruleset arrive: 0..2; off: 0..H_SLOTS+1 do
     endif;
 
     -- R4: sequencer decision against the registered release pointer
+    if !isundefined(rnext.tag) then
+      rel_now := rnext.tag;
+    endif;
     if !isundefined(r4.good) then
       rx_decide(r4, rp0, mode, wreq);
     endif;
+    undefine rel_now;
 
     -- pipeline advance
     r4 := r3;
@@ -776,6 +902,45 @@ ruleset arrive: 0..2; off: 0..H_SLOTS+1 do
       r1.good := true;
       r1.tag := (deliv + TAGS - 1 + off) % TAGS;
     endif;
+
+    -- register updates, with this cycle's decision
+    if all_held then
+      c_next := addt(rp0, hi0);
+    elsif c_held then
+      c_next := addt(rbase, 1);
+    elsif dnow then
+      c_next := addt(commit, 1);
+    else
+      c_next := commit;
+    endif;
+    if but_one & !c_held then
+      u_next := addt(rp0, hi0 - 1);
+    elsif probe_held then
+      u_next := addt(rbase, 1);
+    else
+      u_next := rbase;
+    endif;
+    commit := c_next;
+    run := u_next;
+    if !isundefined(hold_tag) then
+      if hold_beyond then
+        top_valid := true;
+        top_gap := (hold_tag + TAGS - 1) % TAGS;
+      elsif top_valid & hold_tag = top_gap then
+        top_valid := false;
+      endif;
+    endif;
+    if !top_valid then
+      undefine top_gap;
+    endif;
+    -- a run register behind the commit point acts like one at it
+    if behind(run, commit) then
+      run := commit;
+    endif;
+    undefine hi0;
+    undefine hold_tag;
+    dnow := false;
+    hold_beyond := false;
 
     rx_normalize();
     rx_scrub();

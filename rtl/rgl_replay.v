@@ -136,7 +136,8 @@ module rgl_replay #(
   wire ack_ok = lp_use & (ack_dist <= span);
   wire ack_progress = ack_ok & (ack_dist != {SEQ_W{1'b0}});
   wire [SEQ_W-1:0] nak_dist = nak_seq - base_reg;
-  wire nak_inside = nak_dist < span;
+  // the flit's own ack is applied first, so a nak below it is ignored
+  wire nak_inside = (nak_dist < span) & ~(ack_ok & (nak_dist < ack_dist));
   wire [SEQ_W-1:0] held_low_dist = held_missing - base_reg;
   wire [SEQ_W-1:0] held_high_dist = held_high - base_reg;
   wire held_ok = msg_held & (held_high_dist < span) & (held_low_dist < held_high_dist);
@@ -223,7 +224,27 @@ module rgl_replay #(
 
   // SELECTIVE QUEUE PUSH AND POP
   wire queue_full = queue_count_reg[QUEUE_W];
-  wire queue_push = msg_sel & nak_inside & ~queue_full;
+  // A held range names the oldest unacknowledged flit as missing. If that
+  // flit is neither queued nor copied to the side store by a selective
+  // resend, its nak was lost, and the held range queues the resend instead.
+  wire held_in_side = (side_valid_reg[0] & (side_seq_reg[0] == held_missing)) |
+      (side_valid_reg[1] & (side_seq_reg[1] == held_missing));
+  reg held_queued;
+  reg [QUEUE_W-1:0] queue_offset;
+  integer q;
+
+  always @(*) begin
+    held_queued = 1'b0;
+    for (q = 0; q < QUEUE; q = q + 1) begin
+      queue_offset = q[QUEUE_W-1:0] - queue_head_reg;
+      if (({1'b0, queue_offset} < queue_count_reg) && (queue_reg[q] == held_missing)) begin
+        held_queued = 1'b1;
+      end
+    end
+  end
+
+  wire held_resend = held_ok & (held_low_dist == {SEQ_W{1'b0}}) & ~held_in_side & ~held_queued;
+  wire queue_push = ((msg_sel & nak_inside) | held_resend) & ~queue_full;
   wire queue_pop = decide & active & queue_any;
 
   // CONTROL STATE
@@ -302,7 +323,7 @@ module rgl_replay #(
   always @(posedge clk) begin
     if (t2_write) row_seq_reg[next_reg[ROW_W-1:0]] <= next_reg;
     if (decide && sel_copy) side_seq_reg[sel_copy_index] <= queue_head_seq;
-    if (queue_push) queue_reg[queue_tail] <= nak_seq;
+    if (queue_push) queue_reg[queue_tail] <= msg_sel ? nak_seq : held_missing;
   end
 
   // T2 REGISTERS

@@ -51,8 +51,8 @@ module rgl_rx_sequencer #(
   wire active = link_state == `RGL_LINK_ACTIVE;
 
   // STATE
-  reg [SEQ_W-1:0] rp_reg;  // next number to deliver, the ack
   reg [SEQ_W-1:0] rel_reg;  // next number to release from a slot
+  reg [SEQ_W-1:0] commit_reg;  // first number neither released nor held, the ack
   reg [SLOTS-1:0] slot_valid_reg;
   reg [SEQ_W-1:0] slot_seq_reg[0:SLOTS-1];
   reg [SEQ_W:0] held_reg;  // valid slots
@@ -99,8 +99,11 @@ module rgl_rx_sequencer #(
   wire bad_flit = active & fe_lp_valid & ~fe_good;
 
   wire [SEQ_W-1:0] seq_dist = seq - rel_reg;
+  wire [SEQ_W-1:0] commit_dist = seq - commit_reg;
   wire [SLOT_W-1:0] slot = seq[SLOT_W-1:0];
-  wire older = seq_dist[SEQ_W-1];
+  // The sender's span is measured from the ack, so the duplicate test is too:
+  // every number in half the space before the ack is delivered or held.
+  wire older = commit_dist[SEQ_W-1];
   wire in_slot = slot_valid_reg[slot] & (slot_seq_reg[slot] == seq);
   wire releasing = rd_issue & (seq_dist == {SEQ_W{1'b0}});
   wire duplicate = good_flit & (older | in_slot | releasing);
@@ -119,7 +122,7 @@ module rgl_rx_sequencer #(
   wire drop = fresh & ~deliver_now & ~hold;
 
   assign upk_deliver = active & (rel_r4_reg | deliver_now);
-  assign ack_seq = rp_reg;
+  assign ack_seq = commit_reg;
 
   // HOLD BUFFER
   rgl_hold_buffer #(
@@ -145,13 +148,18 @@ module rgl_rx_sequencer #(
   reg gbn_pend_reg;
   reg gbn_out_reg;
   reg [SEQ_W-1:0] gbn_seq_reg;
-  reg [SEQ_W-1:0] run_reg;  // end of the run of held numbers after rel_reg
+  reg [SEQ_W-1:0] run_reg;  // end of the run of held numbers after commit_reg
   reg [15:0] retry_reg;
   reg [7:0] repeat_reg;
   reg msg_valid_reg;
   reg [`RGL_MSG_W-1:0] msg_reg;
   reg msg_gbn_reg;
   reg msg_nak_reg;
+
+  // Both counts are formed before the late hold decision and only selected
+  // by it, to keep the adder off the path from the link payload.
+  wire [SEQ_W:0] held_down = held_reg - {{SEQ_W{1'b0}}, rd_issue};
+  wire [SEQ_W:0] held_up = held_reg + {{SEQ_W{1'b0}}, ~rd_issue};
 
   wire rel_step = rd_issue | deliver_now;
   wire [SEQ_W-1:0] rel_next = rel_reg + {{(SEQ_W - 1) {1'b0}}, rel_step};
@@ -169,23 +177,59 @@ module rgl_rx_sequencer #(
   wire gap_open = busy | nak_due | gbn_out_reg | gbn_pend_reg;
   wire retry_due = gap_open & (retry_reg >= nak_retry) & (nak_retry != 16'd0);
 
-  // held range: rel_reg missing, rel_reg + 1 held, run_reg the last of the run
-  wire [SEQ_W-1:0] run_dist = run_reg - rel_reg;
+  // COMMIT POINT AND HELD RANGE
+  // Numbers from rel_reg up to commit_reg are held. run_reg is the last of
+  // the run of held numbers after commit_reg, found by a walk of one number
+  // a cycle. A walk alone falls behind for good under a steady arrival
+  // stream, so both jump to the highest held number whenever the valid-slot
+  // count shows that nothing, or only commit_reg, is missing below it.
+  wire [SLOT_W-1:0] commit_slot = commit_reg[SLOT_W-1:0];
+  wire commit_held = slot_valid_reg[commit_slot] & (slot_seq_reg[commit_slot] == commit_reg);
+  wire [SEQ_W-1:0] run_dist = run_reg - commit_reg;
   wire run_behind = run_dist[SEQ_W-1] | (run_dist == {SEQ_W{1'b0}});
-  wire [SEQ_W-1:0] run_base = run_behind ? rel_reg : run_reg;
+  wire [SEQ_W-1:0] run_base = run_behind ? commit_reg : run_reg;
   // both probes looked up in parallel, selected after the compare
-  wire [SEQ_W-1:0] rel_probe = rel_reg + 1'b1;
+  wire [SEQ_W-1:0] commit_probe = commit_reg + 1'b1;
   wire [SEQ_W-1:0] end_probe = run_reg + 1'b1;
-  wire [SLOT_W-1:0] rel_probe_slot = rel_probe[SLOT_W-1:0];
+  wire [SLOT_W-1:0] commit_probe_slot = commit_probe[SLOT_W-1:0];
   wire [SLOT_W-1:0] end_probe_slot = end_probe[SLOT_W-1:0];
-  wire rel_probe_held = slot_valid_reg[rel_probe_slot] &
-      (slot_seq_reg[rel_probe_slot] == rel_probe);
+  wire commit_probe_held = slot_valid_reg[commit_probe_slot] &
+      (slot_seq_reg[commit_probe_slot] == commit_probe);
   wire end_probe_held = slot_valid_reg[end_probe_slot] &
       (slot_seq_reg[end_probe_slot] == end_probe);
-  wire [SEQ_W-1:0] run_probe = run_behind ? rel_probe : end_probe;
-  wire run_more = run_behind ? rel_probe_held : end_probe_held;
-  wire held_ready = active & ~run_behind & rel_missing & (rp_reg == rel_reg) & ~rd_r2_reg &
-      (repeat_reg >= held_repeat);
+  wire [SEQ_W-1:0] run_probe = run_behind ? commit_probe : end_probe;
+  wire run_more = run_behind ? commit_probe_held : end_probe_held;
+
+  wire [SEQ_W:0] hi_count = {1'b0, hi_dist};
+  wire count_all = ~none_held & (held_reg == hi_count);
+  wire count_but_one = ~none_held & ((held_reg + 1'b1) == hi_count);
+  wire [SEQ_W-1:0] hi_last = hi_reg - 1'b1;
+
+  reg [SEQ_W-1:0] commit_next;
+  reg [SEQ_W-1:0] run_next;
+
+  always @(*) begin
+    if (count_all) commit_next = hi_reg;
+    else if (commit_held) commit_next = run_behind ? commit_probe : end_probe;
+    else if (deliver_now) commit_next = commit_probe;
+    else commit_next = commit_reg;
+    if (count_but_one && !commit_held) run_next = hi_last;
+    else run_next = run_more ? run_probe : run_base;
+  end
+
+  // The second range runs from the highest missing number to the highest
+  // held one. It is known from the hold that opened that gap and is dropped
+  // once the gap fills, so with two gaps open both runs are acknowledged.
+  reg top_valid_reg;
+  reg [SEQ_W-1:0] top_gap_reg;  // highest missing number below hi_reg
+  reg range_top_reg;  // the next held range is the second one
+  wire [SEQ_W-1:0] top_dist = top_gap_reg - commit_reg;
+  wire [SEQ_W-1:0] top_span = hi_reg - top_gap_reg;
+  wire top_ready = top_valid_reg & ~none_held & ~top_dist[SEQ_W-1] &
+      (top_dist != {SEQ_W{1'b0}}) & ~top_span[SEQ_W-1] & (top_span > {{(SEQ_W - 2) {1'b0}}, 2'd1});
+  wire first_ready = ~commit_held & ~run_behind;
+  wire send_top = top_ready & (range_top_reg | ~first_ready);
+  wire held_ready = active & (first_ready | top_ready) & (repeat_reg >= held_repeat);
 
   // gbn outstanding ends once its number is held or delivered
   wire [SEQ_W-1:0] gbn_dist = gbn_seq_reg - rel_reg;
@@ -200,13 +244,14 @@ module rgl_rx_sequencer #(
 
   wire [`RGL_MSG_W-1:0] nak_msg_gbn = {`RGL_KIND_CTRL, `RGL_SUB_NAK, 7'd0, 1'b1, gbn_seq_reg};
   wire [`RGL_MSG_W-1:0] nak_msg_sel = {`RGL_KIND_CTRL, `RGL_SUB_NAK, 7'd0, 1'b0, nak_ptr_now};
-  wire [`RGL_MSG_W-1:0] held_msg = {`RGL_KIND_HELD, rel_reg, run_reg};
+  wire [`RGL_MSG_W-1:0] held_msg = send_top ? {`RGL_KIND_HELD, top_gap_reg, hi_last} :
+      {`RGL_KIND_HELD, commit_reg, run_reg};
 
   // CONTROL STATE
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin
-      rp_reg <= {SEQ_W{1'b0}};
       rel_reg <= {SEQ_W{1'b0}};
+      commit_reg <= {SEQ_W{1'b0}};
       slot_valid_reg <= {SLOTS{1'b0}};
       held_reg <= {(SEQ_W + 1) {1'b0}};
       hi_reg <= {SEQ_W{1'b0}};
@@ -223,6 +268,9 @@ module rgl_rx_sequencer #(
       gbn_out_reg <= 1'b0;
       gbn_seq_reg <= {SEQ_W{1'b0}};
       run_reg <= {SEQ_W{1'b0}};
+      top_valid_reg <= 1'b0;
+      top_gap_reg <= {SEQ_W{1'b0}};
+      range_top_reg <= 1'b0;
       retry_reg <= 16'd0;
       repeat_reg <= 8'd0;
       msg_valid_reg <= 1'b0;
@@ -230,13 +278,13 @@ module rgl_rx_sequencer #(
       msg_nak_reg <= 1'b0;
     end else begin
       // pointers
-      if (upk_deliver) rp_reg <= rp_reg + 1'b1;
       rel_reg <= rel_next;
+      commit_reg <= commit_next;
 
       // slots
       if (rd_issue) slot_valid_reg[rel_slot] <= 1'b0;
       if (hold) slot_valid_reg[slot] <= 1'b1;
-      held_reg <= held_reg + {{SEQ_W{1'b0}}, hold} - {{SEQ_W{1'b0}}, rd_issue};
+      held_reg <= hold ? held_up : held_down;
       if (hold && (seq_dist >= hi_dist)) hi_reg <= seq + 1'b1;
       else hi_reg <= hi_now;
 
@@ -269,8 +317,15 @@ module rgl_rx_sequencer #(
         gbn_out_reg <= 1'b0;
       end
 
-      // held-range run
-      run_reg <= run_more ? run_probe : run_base;
+      // held-range runs
+      run_reg <= run_next;
+      if (hold && seq_dist > hi_dist) begin
+        top_valid_reg <= 1'b1;
+        top_gap_reg   <= seq - 1'b1;
+      end else if (hold && seq == top_gap_reg) begin
+        top_valid_reg <= 1'b0;
+      end
+      if (load_held) range_top_reg <= ~send_top;
 
       // timers
       if (!gap_open || rel_step || retry_due) retry_reg <= 16'd0;

@@ -7,7 +7,6 @@ module rgl_rx_sequencer_checker #(
     input logic                  clk,
     input logic                  rst_n,
     input logic                  link_reset,
-    input logic [`RGL_SEQ_W-1:0] rp_reg,
     input logic [`RGL_SEQ_W-1:0] rel_reg,
     input logic [     SLOTS-1:0] slot_valid_reg,
     input logic [`RGL_SEQ_W-1:0] slot_seq_reg  [SLOTS],
@@ -23,12 +22,24 @@ module rgl_rx_sequencer_checker #(
     input logic                  upk_deliver,
     input logic                  upk_valid,
     input logic [`RGL_SEQ_W-1:0] seq,
+    input logic [`RGL_SEQ_W-1:0] commit_reg,
+    input logic [`RGL_SEQ_W-1:0] held_lo,
+    input logic [`RGL_SEQ_W-1:0] held_hi,
+    input logic                  load_held,
     input logic                  msg_valid,
     input logic                  msg_taken,
     input logic [`RGL_MSG_W-1:0] msg
 );
 
   localparam int SeqW = `RGL_SEQ_W;
+
+  // next number to deliver
+  logic [SeqW-1:0] rp_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset) rp_reg <= '0;
+    else if (upk_deliver) rp_reg <= rp_reg + 1'b1;
+  end
 
   // SLOTS
   logic [SLOTS-1:0] far;
@@ -93,6 +104,44 @@ module rgl_rx_sequencer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) SeqW'(rel_reg - rp_reg) <= SeqW'(3))
   else $error("release pointer ran ahead of delivery");
 
+  // COMMIT POINT
+  // The ack acknowledges every number before commit_reg, so each number from
+  // the release pointer up to it must be held, and a held range built now
+  // acknowledges every number after its missing one up to its highest, so
+  // each of those must be held.
+  logic [SLOTS-1:0] commit_gap;
+  logic [SLOTS-1:0] range_gap;
+
+  always_comb begin
+    for (int d = 0; d < SLOTS; d++) begin
+      logic [SeqW-1:0] n;
+      logic here;
+      n = SeqW'(rel_reg + SeqW'(d));
+      here = slot_valid_reg[n[SLOT_W-1:0]] && slot_seq_reg[n[SLOT_W-1:0]] == n;
+      commit_gap[d] = SeqW'(d) < SeqW'(commit_reg - rel_reg) && !here;
+      range_gap[d] = SeqW'(n - held_lo) >= SeqW'(1) &&
+          SeqW'(n - held_lo) <= SeqW'(held_hi - held_lo) && !here;
+    end
+  end
+
+  a_commit_in_reach :
+  assert property (@(posedge clk) disable iff (!rst_n) SeqW'(commit_reg - rel_reg) <= SeqW'(SLOTS))
+  else $error("commit point %0d is beyond the hold slots from %0d", commit_reg, rel_reg);
+
+  a_commit_held :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_gap == '0)
+  else $error("number before the commit point %0d is not held", commit_reg);
+
+  a_held_range_held :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) load_held |-> range_gap == '0)
+  else $error("held range after %0d up to %0d names a number not held", held_lo, held_hi);
+
+  a_held_range_order :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      load_held |-> SeqW'(held_lo - commit_reg) < SeqW'(SLOTS) &&
+      SeqW'(held_hi - held_lo) >= SeqW'(1) && SeqW'(held_hi - held_lo) < SeqW'(SLOTS))
+  else $error("held range after %0d up to %0d is out of order", held_lo, held_hi);
+
   // MESSAGES
   a_msg_stable :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset) msg_valid && !msg_taken |=> msg_valid && $stable(
@@ -124,7 +173,6 @@ bind rgl_rx_sequencer rgl_rx_sequencer_checker #(
     .clk           (clk),
     .rst_n         (rst_n),
     .link_reset    (link_reset),
-    .rp_reg        (rp_reg),
     .rel_reg       (rel_reg),
     .slot_valid_reg(slot_valid_reg),
     .slot_seq_reg  (slot_seq_reg),
@@ -140,6 +188,10 @@ bind rgl_rx_sequencer rgl_rx_sequencer_checker #(
     .upk_deliver   (upk_deliver),
     .upk_valid     (upk_valid),
     .seq           (seq),
+    .commit_reg    (commit_reg),
+    .held_lo       (held_msg[`RGL_HELD_MISSING]),
+    .held_hi       (held_msg[`RGL_HELD_HIGH]),
+    .load_held     (load_held),
     .msg_valid     (msg_valid),
     .msg_taken     (msg_taken),
     .msg           (msg)

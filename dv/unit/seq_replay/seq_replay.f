@@ -5,5 +5,7 @@ rtl/rgl_hold_buffer.v
 rtl/rgl_rx_sequencer.v
 dv/bind/rgl_replay_checker.sv
 dv/bind/rgl_rx_sequencer_checker.sv
+dv/cov/rgl_cover_replay.sv
+dv/cov/rgl_cover_rx_sequencer.sv
 dv/unit/seq_replay/seq_replay_pkg.sv
 dv/unit/seq_replay/tb.sv

@@ -21,6 +21,7 @@ package seq_replay_pkg;
     int unsigned delay;
     int unsigned loss_pct;
     int unsigned bad_pct;
+    int unsigned drop_next;  // flits still to lose, whatever the loss rate
     int unsigned sent;
     int unsigned lost;
     int unsigned bad;
@@ -32,6 +33,11 @@ package seq_replay_pkg;
     function void push(flit_c f, longint unsigned now);
       int unsigned roll = $urandom_range(99);
       sent++;
+      if (drop_next != 0 && f.lp[`RGL_LP_COUNT] != `RGL_COUNT_NOP) begin
+        drop_next--;
+        lost++;
+        return;
+      end
       if (roll < loss_pct) begin
         lost++;
         return;

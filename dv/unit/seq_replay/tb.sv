@@ -13,6 +13,7 @@ module tb;
 
   localparam int LANES = `SEQ_LANES;
   localparam int ROUND = 24;  // channel delay each way
+  localparam int NAK_RETRY = 120;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -23,6 +24,13 @@ module tb;
   logic [`RGL_LINK_W-1:0] link_state;
   logic link_reset;
   logic phy_ready;
+
+  // FRAMING, share index at T1, T2 and T3
+  logic [3:0] share;
+  logic [3:0] last_share;
+  logic [3:0] share_t2;
+  logic [3:0] share_t3;
+  int unsigned shares;
 
   // SENDER SIDE
   logic slot_new;
@@ -75,16 +83,16 @@ module tb;
       .replay_timer   (16'd160),
       .replay_limit   (replay_limit),
       .tx_run         (1'b1),
-      .tx_slot_start  (1'b1),
-      .tx_slot_end    (1'b1),
-      .tx_share       (4'd0),
+      .tx_slot_start  (share == 4'd0),
+      .tx_slot_end    (share == last_share),
+      .tx_share       (share),
       .slot_new       (slot_new),
       .row_free       (row_free),
       .pk_flit_words  (pk_words),
       .pk_flit_count  (pk_count),
       .pk_share_valid (pk_valid),
-      .pk_share       (4'd0),
-      .pk_flit_done   (pk_valid),
+      .pk_share       (share_t2),
+      .pk_flit_done   (pk_valid && share_t2 == last_share),
       .pay_crc        (pk_crc),
       .pay_parity     (pk_parity),
       .rx_lp_valid    (a_lp_valid),
@@ -116,7 +124,7 @@ module tb;
       .link_state   (link_state),
       .link_reset   (link_reset),
       .hold_room    (hold_room),
-      .nak_retry    (16'd120),
+      .nak_retry    (16'(NAK_RETRY)),
       .held_repeat  (8'd8),
       .fe_flit_words(fe_words),
       .fe_flit_count(fe_count),
@@ -147,6 +155,23 @@ module tb;
   bit traffic;
   int unsigned counts[11];
 
+  // FRAMING
+  // A slot takes one share per cycle, as at a reduced width: +shares=2 is
+  // the large build at x8. The replay unit must hand each share index on
+  // from T1 to T3 unchanged.
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) share <= 4'd0;
+    else share <= (share == last_share) ? 4'd0 : share + 4'd1;
+    share_t2 <= share;
+    share_t3 <= share_t2;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_share !== share_t3)
+      $error("share %0d at T3 while share %0d was at T1 two cycles earlier", out_share, share_t3);
+  end
+
   // PACKER MODEL, T1 to T2
   logic new_t2;
   int unsigned flit_id;
@@ -161,7 +186,7 @@ module tb;
     pk_count = '0;
     pk_crc = '0;
     pk_parity = '0;
-    if (new_t2 && traffic) begin
+    if (new_t2 && traffic && share_t2 == last_share) begin
       for (int w = 0; w < `RGL_PAY_WORDS; w++) pk_words[32*w+:32] = flit_id * 32'h9e37_79b9 + w;
       pk_count = 6'(1 + flit_id % 59);
       pk_crc = {32'hc0de_0000, flit_id};
@@ -214,7 +239,7 @@ module tb;
       now++;
 
       // sender side: written flits and flits on the wire
-      if (new_t2 && traffic && pk_count != 0) begin
+      if (new_t2 && traffic && share_t2 == last_share && pk_count != 0) begin
         board.written_flit(pk_words, pk_count);
         flit_id <= flit_id + 1;
       end
@@ -222,7 +247,7 @@ module tb;
       t3_words <= pk_words;
       t3_count <= pk_count;
       t3_crc   <= pk_crc;
-      if (out_valid) begin
+      if (out_valid && share_t3 == last_share) begin
         f = new();
         f.words = !out_payload ? '0 : out_resend ? out_words : t3_words;
         f.count = !out_payload ? `RGL_COUNT_NOP : out_resend ? out_count : t3_count;
@@ -270,6 +295,31 @@ module tb;
     end
   end
 
+  // GO-BACK-N NAKS
+  // A go-back-N nak stays outstanding until its number is held or delivered,
+  // and only an expiry of the nak retry timer allows another before that.
+  // Expiries are NAK_RETRY cycles apart or more, so three go-back-N naks
+  // that name one number never fall within NAK_RETRY cycles.
+  longint unsigned gbn_at[$];
+  int gbn_last_seq;
+  int unsigned gbn_naks;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      gbn_last_seq = -1;
+      gbn_at.delete();
+    end else if (b_msg_valid && b_msg_taken && b_msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL &&
+                 b_msg[`RGL_MSG_SUB] == `RGL_SUB_NAK && b_msg[`RGL_NAK_GBN]) begin
+      gbn_naks++;
+      if (int'(b_msg[`RGL_NAK_SEQ]) != gbn_last_seq) gbn_at.delete();
+      gbn_last_seq = int'(b_msg[`RGL_NAK_SEQ]);
+      gbn_at.push_back(now);
+      if (gbn_at.size() > 3) void'(gbn_at.pop_front());
+      if (gbn_at.size() == 3 && now - gbn_at[0] < NAK_RETRY)
+        $error("third go-back-N nak for %0d within %0d cycles", gbn_last_seq, now - gbn_at[0]);
+    end
+  end
+
   // RETRAIN: the PHY drops ready for a few cycles and the channel empties
   initial begin
     phy_ready = 1'b1;
@@ -287,7 +337,7 @@ module tb;
 
   // TEST SEQUENCE
   int seed_loss;
-  int failures;
+  int failures = 0;
 
   initial begin
     fwd = new(ROUND);
@@ -297,6 +347,8 @@ module tb;
     flit_id = 1;
     traffic = 1'b0;
     if (!$value$plusargs("phase_len=%d", phase_len)) phase_len = 4000;
+    if (!$value$plusargs("shares=%d", shares)) shares = 1;
+    last_share = 4'(shares - 1);
     hold_room = 9'd8;
     replay_limit = 8'd4;
     rst_n = 1'b0;
@@ -320,6 +372,19 @@ module tb;
     @(negedge clk);
     link_reset = 1'b0;
     repeat (phase_len / 2) @(posedge clk);
+
+    // one flit lost with no hold room: the flits after it are dropped, and
+    // one go-back-N nak stands for all of them until its number arrives
+    hold_room = 9'd256;
+    gbn_naks = 0;
+    fwd.drop_next = 1;
+    repeat (phase_len / 4) @(posedge clk);
+    if (gbn_naks == 0) begin
+      failures++;
+      $error("no go-back-N nak after a lost flit with no hold room");
+    end
+    hold_room = 9'd8;
+    repeat (phase_len / 4) @(posedge clk);
 
     // loss and corruption both ways
     fwd.loss_pct = 2;
@@ -355,7 +420,7 @@ module tb;
       if (board.outstanding() == 0) break;
     end
 
-    failures = board.errors;
+    failures += board.errors;
     if (board.outstanding() != 0) begin
       failures++;
       $error("%0d flits never delivered", board.outstanding());
