@@ -104,8 +104,18 @@ module rgl_lane_stripe #(
   reg [PHY_BITS-1:0] phy_tx_data_reg;
   reg phy_tx_valid_reg;
 
+  // Only the widths of the build are selected, so no code reads past the vector.
+  reg [PHY_BITS-1:0] tx_lanes;
+  integer ti;
+  always @(*) begin
+    tx_lanes = tx_lanes_by_width[PHY_BITS-1:0];
+    for (ti = 1; ti < WIDTHS; ti = ti + 1) begin
+      if ({30'd0, tx_width_t3_reg} == ti) tx_lanes = tx_lanes_by_width[ti*PHY_BITS+:PHY_BITS];
+    end
+  end
+
   always @(posedge clk) begin
-    phy_tx_data_reg <= tx_lanes_by_width[{30'd0, tx_width_t3_reg}*PHY_BITS+:PHY_BITS];
+    phy_tx_data_reg <= tx_lanes;
   end
 
   always @(posedge clk) begin

@@ -13,6 +13,9 @@ rtl/rgl_rx_beat_fec.v
 rtl/rgl_tx_protect.v
 rtl/rgl_replay.v
 rtl/rgl_lane_stripe.v
+rtl/rgl_width_frame.v
+rtl/rgl_width_msg.v
+rtl/rgl_width_arm.v
 rtl/rgl_width_ctrl.v
 rtl/rgl_rx_fec.v
 rtl/rgl_hold_buffer.v

@@ -216,6 +216,16 @@ module rgl_regs #(
   endgenerate
 
   // READ DATA
+  // Only the counters that exist are selected, so no index reads past the vector.
+  reg [CNT_W-1:0] count_read;
+  integer ci;
+  always @(*) begin
+    count_read = {CNT_W{1'b0}};
+    for (ci = 0; ci < `RGL_COUNTERS; ci = ci + 1) begin
+      if ({27'd0, cnt_index} == ci) count_read = count_flat[ci*CNT_W+:CNT_W];
+    end
+  end
+
   always @(*) begin
     read_value = 32'd0;
     case (address)
@@ -236,7 +246,7 @@ module rgl_regs #(
       `RGL_REG_L0P_REQUEST: read_value = {29'd0, l0p_prio_reg, l0p_width_reg};
       `RGL_REG_L0P_STATUS: read_value = {25'd0, width, l0p_outcome, l0p_state};
       default: begin
-        if (in_cnt_range) read_value = count_flat[cnt_index*CNT_W+:CNT_W];
+        if (in_cnt_range) read_value = count_read;
       end
     endcase
   end

@@ -13,7 +13,7 @@ module rgl_width_ctrl_checker #(
     input logic [       LANES-1:0] phy_lane_idle,
     input logic                    msg_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [  `RGL_MSG_W-1:0] msg,              // the epoch bit is not checked here
+    input logic [  `RGL_MSG_W-1:0] msg,               // the epoch bit is not checked here
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                    msg_taken,
     input logic [ `RGL_FIDX_W-1:0] tx_flit_index,
@@ -24,7 +24,13 @@ module rgl_width_ctrl_checker #(
     input logic [`RGL_WIDTH_W-1:0] tx_width,
     input logic [             2:0] l0p_state,
     input logic                    ev_l0p_done,
-    input logic                    ev_l0p_abandoned
+    input logic                    ev_l0p_abandoned,
+    input logic [            15:0] ack_limit,
+    input logic                    rx_lp_valid,
+    input logic                    rx_good,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [   `RGL_LP_W-1:0] rx_lp              // only the count and message are used
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam integer BEATS_FULL = 16 / LANES;
@@ -118,6 +124,38 @@ module rgl_width_ctrl_checker #(
       !msg[10] && (LANES >> msg[`RGL_L0P_WIDTH]) >= 1 &&
       (msg[`RGL_L0P_OP] == `RGL_L0P_OP_REQ || !msg[`RGL_L0P_PRIO]));
 
+  // An ack or reject leaves no later than L0P_ACK_LIMIT cycles after the request it answers took
+  // effect: it is sent send_delay cycles after it is taken (two at x1, else one).
+  wire [`RGL_MSG_W-1:0] rx_msg = rx_lp[`RGL_LP_MSG];
+  wire rx_request = rx_lp_valid && rx_good && rx_lp[`RGL_LP_COUNT] <= 6'd59 &&
+      link_state == `RGL_LINK_ACTIVE && rx_msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL &&
+      rx_msg[`RGL_MSG_SUB] == `RGL_SUB_L0P && rx_msg[`RGL_L0P_OP] == `RGL_L0P_OP_REQ;
+  wire answer_taken = msg_valid && msg_taken && (msg[`RGL_L0P_OP] == `RGL_L0P_OP_ACK ||
+      msg[`RGL_L0P_OP] == `RGL_L0P_OP_REJECT);
+  wire [16:0] send_delay = ((LANES >> tx_width) == 1) ? 17'd2 : 17'd1;
+  // A request that arrives while one is being answered (L0p state 2) is not answered, so the
+  // answer belongs to the last request before that state.
+  logic request_seen;
+  logic [16:0] since_request;  // cycles since that request took effect
+  always_ff @(posedge clk) begin
+    if (!rst_n || !phy_ready || link_state != `RGL_LINK_ACTIVE) begin
+      request_seen  <= 1'b0;
+      since_request <= 17'd0;
+    end else if (rx_request && l0p_state != 3'd2) begin
+      request_seen  <= 1'b1;
+      since_request <= 17'd1;
+    end else if (since_request != 17'h1ffff) begin
+      since_request <= since_request + 17'd1;
+    end
+  end
+
+  a_answer_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_taken |-> request_seen);
+
+  a_answer_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_taken |-> since_request + send_delay <= {1'b0, ack_limit});
+
   a_events_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(ev_l0p_done && ev_l0p_abandoned));
 
@@ -163,5 +201,9 @@ bind rgl_width_ctrl rgl_width_ctrl_checker #(
     .tx_width        (tx_width),
     .l0p_state       (l0p_state),
     .ev_l0p_done     (ev_l0p_done),
-    .ev_l0p_abandoned(ev_l0p_abandoned)
+    .ev_l0p_abandoned(ev_l0p_abandoned),
+    .ack_limit       (ack_limit),
+    .rx_lp_valid     (rx_lp_valid),
+    .rx_good         (rx_good),
+    .rx_lp           (rx_lp)
 );

@@ -1,6 +1,9 @@
 +incdir+rtl
 +incdir+dv/unit/ctrl
 rtl/rgl_flow_control.v
+rtl/rgl_width_frame.v
+rtl/rgl_width_msg.v
+rtl/rgl_width_arm.v
 rtl/rgl_width_ctrl.v
 rtl/rgl_lane_stripe.v
 rtl/rgl_regs.v

@@ -9,6 +9,7 @@ package ctrl_tb_pkg;
   localparam int BEATS_FULL = 16 / LANES;
   localparam bit LARGE = (LANES == 16);
   localparam int MAX_MESSAGES = 25;
+  localparam int FAIL_TAIL = 500;  // cycles a failed run goes on, for the messages that follow
 
   // pool sizes by select index {pool, data}
   localparam int SIZE_L[8] = '{
@@ -42,6 +43,7 @@ package ctrl_tb_pkg;
     static string test_name = "";
     static int seed;
     static longint cycle;
+    static longint first_fail_cycle = -1;
 
     static function void pass_check();
       checks++;
@@ -50,6 +52,7 @@ package ctrl_tb_pkg;
     // one failure case: test, seed, cycle, unit by its ports, expected and seen
     static function void fail(string unit, string what, string expected, string seen);
       failures++;
+      if (first_fail_cycle < 0) first_fail_cycle = cycle;
       if (failures <= MAX_MESSAGES)
         $error(
             "FAILCASE test=%s lanes=%0d seed=%0d cycle=%0d unit=%s | %s | expected %s | seen %s",
@@ -132,7 +135,13 @@ package ctrl_tb_pkg;
   endfunction
 
   function automatic string msg_text(bit [21:0] m);
-    if (is_init_msg(m)) return $sformatf("init heard=%0d", m[0]);
+    if (is_init_msg(m))
+      return $sformatf(
+          "init heard=%0d epoch=%0d echo=%0d",
+          m[`RGL_INIT_HEARD],
+          m[`RGL_INIT_EPOCH],
+          m[`RGL_INIT_ECHO]
+      );
     if (is_l0p(m))
       return $sformatf(
           "l0p op=%0d width=%0d prio=%0d epoch=%0d index=%0d",
@@ -243,6 +252,8 @@ package ctrl_tb_pkg;
     longint entry_cycle;  // entry to init (reset release or link down)
     longint expect_up_at = -1;
     bit up_by_non_init;  // the deciding flit was a non-init flit
+    bit own_epoch;  // 0 after reset, inverted each time the link goes down
+    int prev_link_state;
     longint expect_down_at = -1;
     longint expect_timeout_at = -1;
     int ignored_init;  // good init flits ignored while active
@@ -341,6 +352,8 @@ package ctrl_tb_pkg;
 
     function void clear_model();
       was_active = 0;
+      own_epoch = 0;
+      prev_link_state = `RGL_LINK_DOWN;
       non_init_seen = 0;
       good_init_since_entry = 0;
       expect_up_at = -1;
@@ -543,6 +556,9 @@ package ctrl_tb_pkg;
     function void drive_glue();
       bit rdy;
       ctrl_share h;
+      if (vif.rst_n && vif.link_state == `RGL_LINK_DOWN && prev_link_state != `RGL_LINK_DOWN)
+        own_epoch = !own_epoch;
+      prev_link_state = vif.link_state;
       apb_sample();
       if (vif.rst_n && vif.link_active && !model_active) reset_credit_model();
       model_active = vif.rst_n && vif.link_active;
@@ -621,6 +637,10 @@ package ctrl_tb_pkg;
           if (!vif.link_active)
             ctrl_log::check(is_init_msg(m), unit_fc(), "message of an init flit", "init message",
                             msg_text(m));
+          if (is_init_msg(m))
+            ctrl_log::check(m[`RGL_INIT_EPOCH] == own_epoch, unit_fc(),
+                            "epoch of a sent init message (0 after reset, inverted at each down)",
+                            $sformatf("%0d", own_epoch), $sformatf("%0d", m[`RGL_INIT_EPOCH]));
           if (is_init_msg(m) && m[`RGL_INIT_HEARD] && env.checks_heard)
             ctrl_log::check(good_init_since_entry, unit_fc(),
                             "heard bit only after a good init flit since entering init", "heard=0",
@@ -974,13 +994,11 @@ package ctrl_tb_pkg;
       m = lp[`RGL_LP_MSG];
       init = (lp[`RGL_LP_COUNT] == `RGL_COUNT_INIT);
       if (vif.link_state == `RGL_LINK_INIT) begin
-        if (init && m[`RGL_INIT_HEARD]) begin
+        // the answer: an init message with heard set that echoes this end's epoch, in an init
+        // flit or in a non-init flit of a partner that is already active
+        if (is_init_msg(m) && m[`RGL_INIT_HEARD] && m[`RGL_INIT_ECHO] == own_epoch) begin
           expect_up_at   = env.cyc + 1;
-          up_by_non_init = 0;
-        end
-        if (!init && good_init_since_entry) begin
-          expect_up_at   = env.cyc + 1;
-          up_by_non_init = 1;
+          up_by_non_init = !init;
         end
         if (init) good_init_since_entry = 1;
       end else if (vif.link_state == `RGL_LINK_DOWN) begin

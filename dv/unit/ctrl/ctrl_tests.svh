@@ -4,7 +4,29 @@ class ctrl_tests;
   ctrl_env  env;
   ctrl_side a;
   ctrl_side b;
-  longint   max_cycles = 60000;
+
+  // Cycle budget of each test for the watchdog, about twice the cycles it takes on either build.
+  static function longint budget(string name);
+    case (name)
+      "init_long_delay": return 11000;
+      "init_lost_heard": return 8000;
+      "init_timeout": return 5000;
+      "reset_one_end": return 7000;
+      "credits": return 32000;
+      "l0p_change": return 10000;
+      "l0p_abandon": return 8000;
+      "l0p_crossing": return 8000;
+      "l0p_corrupt": return 11000;
+      "l0p_retrain": return 10000;
+      "l0p_lead": return 7000;
+      "l0p_late_ack": return 7000;
+      "l0p_long_delay": return 9000;
+      "l0p_old_epoch": return LARGE ? 10000 : 16000;
+      "l0p_wrap": return LARGE ? 13000 : 35000;
+      "l0p_link_loss": return 17000;
+      default: return 2000;
+    endcase
+  endfunction
 
   function new(ctrl_env env);
     this.env = env;
@@ -143,7 +165,7 @@ class ctrl_tests;
     start();
     wait_until_active(4000, "link up with every heard=1 init flit towards A lost");
     ctrl_log::check(a.up_by_non_init, a.unit_fc(),
-                    "A enters active on the first good non-init flit after a good init flit",
+                    "A enters active on a good non-init flit carrying B's link-init message",
                     "non-init flit", "init flit");
     ctrl_log::note($sformatf(
                    "measured: link up %0d (A) and %0d (B) cycles after reset, %0d flits lost towards A",
@@ -543,7 +565,7 @@ class ctrl_tests;
 
   task l0p_corrupt();
     longint took;
-    int ab;
+    int aa, ba;
     l0p_setup();
 
     // lost announcements: no receiver arms, each transmitter announces a new index
@@ -568,7 +590,8 @@ class ctrl_tests;
 
     // a lost echo: the echoing receiver switches alone, the bad flits end in retraining and both
     // ends return to full width
-    ab = a.l0p_abandons.size() + b.l0p_abandons.size();
+    aa = a.l0p_abandons.size();
+    ba = b.l0p_abandons.size();
     env.corrupt_echo_to[0] = 1;
     write(a, `RGL_REG_L0P_REQUEST, l0p_word(1, 0));
     while (env.replay_retrains == 0 && env.cyc < 30000) cycles(1);
@@ -583,9 +606,10 @@ class ctrl_tests;
                    b.l0p_abandons.size()
                    ));
     ctrl_log::check(
-        a.l0p_abandons.size() + b.l0p_abandons.size() == ab + 1, "A and B rgl_width_ctrl",
-        "the change cancelled by retraining is counted abandoned once", $sformatf("%0d", ab + 1),
-        $sformatf("%0d", a.l0p_abandons.size() + b.l0p_abandons.size()));
+        a.l0p_abandons.size() == aa + 1 && b.l0p_abandons.size() == ba, "A and B rgl_width_ctrl",
+        "the change cancelled by retraining is counted abandoned once, by A whose request it was",
+        "A 1 B 0", $sformatf("A %0d B %0d", a.l0p_abandons.size() - aa, b.l0p_abandons.size() - ba
+        ));
     cycles(1000);
     ctrl_log::check(
         a.vif.width == 0 && b.vif.width == 0 && a.exp_code == 0 && b.exp_code == 0 &&
@@ -622,6 +646,44 @@ class ctrl_tests;
     cycles(500);
     ctrl_log::check(a.vif.link_active && b.vif.link_active, "A and B rgl_flow_control",
                     "link stays active through retraining", "active", "down");
+    retrain_request();
+  endtask
+
+  // A software request made while the PHY retrains is not taken up and counts as rejected.
+  task retrain_request();
+    int rj = a.l0p_rejects.size(), rq = a.requests_sent, n = 0;
+    bit [31:0] cnt0;
+    longint took;
+    bit [11:0] cnt_addr = `RGL_REG_CNT_BASE + 4 * `RGL_CNT_L0P_REJECTED;
+    read(a, cnt_addr, cnt0);
+    write(a, `RGL_REG_INT_STATUS, 32'hff);
+    write(a, `RGL_REG_CONTROL, 1);
+    while (env.phy_ready && n < 20) begin
+      cycles(1);
+      n++;
+    end
+    write(a, `RGL_REG_L0P_REQUEST, l0p_word(1, 0));
+    n = 0;
+    while (a.l0p_rejects.size() == rj && n < 4) begin
+      cycles(1);
+      n++;
+    end
+    ctrl_log::check(!env.phy_ready && a.l0p_rejects.size() == rj + 1, a.unit_wc(),
+                    "request written while the PHY retrains is counted rejected at once",
+                    "PHY retraining, 1 rejected", $sformatf(
+                    "phy_ready %0d, %0d rejected", env.phy_ready, a.l0p_rejects.size() - rj));
+    cycles(env.train_cycles + 300);
+    ctrl_log::check(a.l0p_rejects.size() == rj + 1 && a.requests_sent == rq, a.unit_wc(),
+                    "request during retraining rejected once and never sent", "1 rejected 0 sent",
+                    $sformatf(
+                    "%0d rejected %0d sent", a.l0p_rejects.size() - rj, a.requests_sent - rq));
+    expect_reg(a, `RGL_REG_L0P_STATUS, 32'h18, 32'd2 << 3,
+               "L0P_STATUS outcome rejected after a request during retraining");
+    expect_reg(a, cnt_addr, 32'hffff_ffff, cnt0 + 1,
+               "L0P_REJECTED counts the request made during retraining");
+    expect_reg(a, `RGL_REG_INT_STATUS, 32'h40, 32'h40,
+               "INT_STATUS L0P_FAIL after a request during retraining");
+    wait_width(0, 10, "full width after a request during retraining", took);
   endtask
 
   task run(string name);

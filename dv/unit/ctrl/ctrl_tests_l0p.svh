@@ -481,6 +481,7 @@ class ctrl_l0p_tests extends ctrl_tests;
     ctrl_side other = lost.partner;
     int ann0 = lost.announces, echo0 = other.echoes_sent;
     int da = a.l0p_dones.size(), aa = a.l0p_abandons.size();
+    int db = b.l0p_dones.size(), ba = b.l0p_abandons.size();
     int downs_lost = lost.downs.size(), downs_other = other.downs.size();
     int ups_lost = lost.ups.size(), ups_other = other.ups.size();
     int retrains = a.retrains.size() + b.retrains.size(), replay = env.replay_retrains;
@@ -582,6 +583,12 @@ class ctrl_l0p_tests extends ctrl_tests;
           a.l0p_dones.size() == da && a.l0p_abandons.size() == aa + 1, a.unit_wc(), $sformatf(
           "%s: A's request not switched, counted abandoned", what), "0 done 1 abandoned", $sformatf(
           "%0d done %0d abandoned", a.l0p_dones.size() - da, a.l0p_abandons.size() - aa));
+    // only the requesting end counts the outcome of its change
+    ctrl_log::check(
+        b.l0p_dones.size() == db && b.l0p_abandons.size() == ba, b.unit_wc(), $sformatf(
+        "%s: B, which only followed A's change, counts it neither done nor abandoned", what),
+        "0 done 0 abandoned", $sformatf(
+        "%0d done %0d abandoned", b.l0p_dones.size() - db, b.l0p_abandons.size() - ba));
     ctrl_log::note($sformatf(
                    "measured: %s: A down at %0d, B down at %0d, transmitters A %0d B %0d, B counts %0d done %0d abandoned %0d rejected",
                    what,

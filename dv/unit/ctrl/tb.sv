@@ -46,11 +46,26 @@ module tb;
   end
 
   // CYCLE WATCHDOG
+  // Each test has a cycle budget of about twice its length, and a run ends soon after its first
+  // failure, so a hung or broken design ends in an error within a bounded number of cycles.
   initial begin
-    repeat (70000) @(posedge clk);
-    ctrl_log::fail("testbench", "cycle watchdog", "test finished within 70,000 cycles",
-                   "not finished");
-    $display("FAIL ctrl %s: cycle watchdog", ctrl_log::test_name);
-    $finish;
+    string  name;
+    longint budget;
+    if (!$value$plusargs("test=%s", name)) name = "init_long_delay";
+    budget = ctrl_tests::budget(name);
+    forever begin
+      @(posedge clk);
+      if (ctrl_log::failures > 0 && ctrl_log::cycle >= ctrl_log::first_fail_cycle + FAIL_TAIL) begin
+        $display("FAIL ctrl %s lanes=%0d: stopped %0d cycles after the first failure, %0d failures",
+                 name, LANES, FAIL_TAIL, ctrl_log::failures);
+        $finish;
+      end
+      if (ctrl_log::cycle >= budget) begin
+        ctrl_log::fail("testbench", "cycle watchdog", $sformatf(
+                       "test finished within %0d cycles", budget), "not finished");
+        $display("FAIL ctrl %s lanes=%0d: cycle watchdog at %0d cycles", name, LANES, budget);
+        $finish;
+      end
+    end
   end
 endmodule

@@ -1,0 +1,182 @@
+// Receive side of L0p: arming for the partner's announced index, the echo and the receive width.
+
+`include "rgl_defs.vh"
+
+module rgl_width_arm #(
+    parameter LANES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire phy_ready,
+    input wire link_lost,  // exit from active with the PHY ready
+    input wire cancel,  // retraining, or any exit from active
+
+    // PARTNER'S ANNOUNCEMENT, R4, good and while active
+    input  wire                    rx_announce,
+    input  wire [`RGL_WIDTH_W-1:0] rx_code,
+    input  wire                    rx_epoch,
+    input  wire [ `RGL_FIDX_W-1:0] rx_index,
+    input  wire [ `RGL_FIDX_W-1:0] rx_flit_index,
+    output wire                    rx_announce_new,
+
+    // ECHO MESSAGE
+    input  wire                    echo_taken,
+    output wire                    echo_pending_next,
+    output wire [`RGL_WIDTH_W-1:0] echo_code_next,
+    output wire                    echo_epoch_next,
+    output wire [ `RGL_FIDX_W-1:0] echo_index_next,
+
+    // RECEIVE WIDTH
+    output wire                    rx_switch,
+    output wire [`RGL_WIDTH_W-1:0] rx_width,
+    output wire [       LANES-1:0] rx_lanes
+);
+
+  localparam WIDTHS = (LANES >= 8) ? 4 : ((LANES >= 4) ? 3 : 2);
+  localparam FW = `RGL_FIDX_W;
+
+  function legal;
+    input [`RGL_WIDTH_W-1:0] code;
+    begin
+      legal = ({30'd0, code} < WIDTHS);
+    end
+  endfunction
+
+  function [LANES-1:0] lane_mask;
+    input [`RGL_WIDTH_W-1:0] code;
+    begin
+      lane_mask = {LANES{1'b1}} >> (LANES - (LANES >> code));
+    end
+  endfunction
+
+  reg armed_reg;
+  reg armed_next;
+  reg [FW-1:0] arm_index_reg;
+  reg [FW-1:0] arm_index_next;
+  reg [`RGL_WIDTH_W-1:0] arm_code_reg;
+  reg [`RGL_WIDTH_W-1:0] arm_code_next;
+  reg arm_epoch_reg;
+  reg arm_epoch_next;
+  reg done_valid_reg;  // an epoch has been carried out since the last restart
+  reg done_valid_next;
+  reg done_epoch_reg;
+  reg done_epoch_next;
+  reg [`RGL_WIDTH_W-1:0] rx_width_reg;
+  reg [`RGL_WIDTH_W-1:0] rx_width_next;
+  reg echo_pend_reg;
+  reg echo_pend_next;
+
+  // LATE REPEATS
+  // Announcements of the epoch last carried out are ignored.
+  wire rx_repeat = done_valid_reg & (rx_epoch == done_epoch_reg);
+  assign rx_announce_new = rx_announce & ~rx_repeat & legal(rx_code);
+
+  // The striper applies the width two flits after the one it is showing, so the switch is
+  // raised while the flit two before the armed index is on its output.
+  assign rx_switch = armed_reg & phy_ready &
+      (rx_flit_index == arm_index_reg - {{(FW - 2) {1'b0}}, 2'd2});
+
+  wire echo_unsent = echo_pend_reg & ~echo_taken;
+
+  always @(*) begin
+    armed_next = armed_reg;
+    arm_index_next = arm_index_reg;
+    arm_code_next = arm_code_reg;
+    arm_epoch_next = arm_epoch_reg;
+    done_valid_next = done_valid_reg;
+    done_epoch_next = done_epoch_reg;
+    rx_width_next = rx_width_reg;
+    echo_pend_next = echo_unsent;
+
+    if (link_lost) begin
+      // An echo that never left cannot make the partner switch.
+      echo_pend_next = 1'b0;
+      if (echo_unsent) begin
+        armed_next = 1'b0;
+      end else if (rx_switch) begin
+        armed_next = 1'b0;
+        done_valid_next = 1'b1;
+        done_epoch_next = arm_epoch_reg;
+      end
+    end else if (cancel) begin
+      echo_pend_next = 1'b0;
+      armed_next = 1'b0;
+      done_valid_next = 1'b0;
+      rx_width_next = `RGL_WIDTH_FULL;
+    end else if (rx_announce_new) begin
+      armed_next = 1'b1;
+      arm_index_next = rx_index;
+      arm_code_next = rx_code;
+      arm_epoch_next = rx_epoch;
+      rx_width_next = rx_code;
+      echo_pend_next = 1'b1;
+    end else if (rx_switch) begin
+      armed_next = 1'b0;
+      done_valid_next = 1'b1;
+      done_epoch_next = arm_epoch_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      armed_reg <= 1'b0;
+      arm_index_reg <= {FW{1'b0}};
+      arm_code_reg <= `RGL_WIDTH_FULL;
+      arm_epoch_reg <= 1'b0;
+      done_valid_reg <= 1'b0;
+      done_epoch_reg <= 1'b0;
+      rx_width_reg <= `RGL_WIDTH_FULL;
+      echo_pend_reg <= 1'b0;
+    end else begin
+      armed_reg <= armed_next;
+      arm_index_reg <= arm_index_next;
+      arm_code_reg <= arm_code_next;
+      arm_epoch_reg <= arm_epoch_next;
+      done_valid_reg <= done_valid_next;
+      done_epoch_reg <= done_epoch_next;
+      rx_width_reg <= rx_width_next;
+      echo_pend_reg <= echo_pend_next;
+    end
+  end
+
+  // WIDTH IN FORCE
+  // The receive width is in force once the last flit before the armed index has arrived; until
+  // then both the old and the new width count.
+  reg rx_moving_reg;
+  reg [`RGL_WIDTH_W-1:0] rx_moving_code_reg;
+  reg [FW-1:0] rx_moving_index_reg;
+  reg [`RGL_WIDTH_W-1:0] rx_in_force_reg;
+  wire rx_moved = rx_moving_reg &
+      (rx_flit_index == rx_moving_index_reg - {{(FW - 1) {1'b0}}, 1'b1});
+
+  always @(posedge clk) begin
+    if (!rst_n || !phy_ready) begin
+      rx_moving_reg <= 1'b0;
+      rx_moving_code_reg <= `RGL_WIDTH_FULL;
+      rx_moving_index_reg <= {FW{1'b0}};
+      rx_in_force_reg <= `RGL_WIDTH_FULL;
+    end else if (rx_switch) begin
+      rx_moving_reg <= 1'b1;
+      rx_moving_code_reg <= arm_code_reg;
+      rx_moving_index_reg <= arm_index_reg;
+    end else if (rx_moved) begin
+      rx_moving_reg   <= 1'b0;
+      rx_in_force_reg <= rx_moving_code_reg;
+    end
+  end
+
+  // OUTPUTS
+  assign rx_lanes = lane_mask(
+      rx_in_force_reg
+  ) | (rx_moving_reg ? lane_mask(
+      rx_moving_code_reg
+  ) : {LANES{1'b0}}) | (armed_reg ? lane_mask(
+      arm_code_reg
+  ) : {LANES{1'b0}});
+  assign rx_width = rx_width_reg;
+  assign echo_pending_next = echo_pend_next;
+  assign echo_code_next = arm_code_next;
+  assign echo_epoch_next = arm_epoch_next;
+  assign echo_index_next = arm_index_next;
+
+endmodule

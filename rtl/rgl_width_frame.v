@@ -1,0 +1,130 @@
+// Transmit flit framing at the width in force, its switch point and the transmit lanes in use.
+
+`include "rgl_defs.vh"
+
+module rgl_width_frame #(
+    parameter LANES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire phy_ready,
+
+    // SWITCH POINT
+    input  wire                    announcing,
+    input  wire [ `RGL_FIDX_W-1:0] announce_index,
+    input  wire                    echo_ok,
+    input  wire [`RGL_WIDTH_W-1:0] target,
+    output wire                    at_switch_point,
+    output wire                    switch_now,
+    output wire [ `RGL_FIDX_W-1:0] carried_index,
+
+    // TRANSMIT FRAMING, T1
+    output wire                    tx_run,
+    output wire                    tx_slot_start,
+    output wire                    tx_slot_end,
+    output wire [             3:0] tx_share,
+    output wire [`RGL_WIDTH_W-1:0] tx_width,
+    output wire [       LANES-1:0] tx_lanes
+);
+
+  localparam integer BEATS_FULL_I = 16 / LANES;
+  localparam [4:0] BEATS_FULL = BEATS_FULL_I[4:0];
+  localparam FW = `RGL_FIDX_W;
+  // Switch point lead of 256 cycles, longer than the specification's 175-cycle round trip,
+  // counted in flits of the width in force.
+  localparam [FW-1:0] LEAD_CYCLES = 10'd256;
+  localparam integer LOG_BEATS_FULL = $clog2(BEATS_FULL_I);
+
+  function [LANES-1:0] lane_mask;
+    input [`RGL_WIDTH_W-1:0] code;
+    begin
+      lane_mask = {LANES{1'b1}} >> (LANES - (LANES >> code));
+    end
+  endfunction
+
+  reg run_reg;
+  reg [3:0] share_reg;
+  reg slot_start_reg;
+  reg slot_end_reg;
+  reg [`RGL_WIDTH_W-1:0] width_reg;
+  reg [FW-1:0] slot_index_reg;
+
+  // SLOTS
+  // Slots start only at a boundary, so a started slot always completes its shares.
+  wire [4:0] last_share = (BEATS_FULL << width_reg) - 5'd1;
+  wire boundary = ~run_reg | ({1'b0, share_reg} == last_share);
+  wire [FW-1:0] next_slot_index = run_reg ? slot_index_reg + 1'b1 : {FW{1'b0}};
+  assign at_switch_point = announcing & boundary & run_reg & phy_ready &
+      (next_slot_index == announce_index);
+  assign switch_now = at_switch_point & echo_ok;
+  wire [`RGL_WIDTH_W-1:0] slot_width = ~phy_ready ? `RGL_WIDTH_FULL :
+      (switch_now ? target : width_reg);
+  wire [4:0] slot_last = (BEATS_FULL << slot_width) - 5'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 1'b0;
+      share_reg <= 4'd0;
+      slot_start_reg <= 1'b0;
+      slot_end_reg <= 1'b0;
+      width_reg <= `RGL_WIDTH_FULL;
+      slot_index_reg <= {FW{1'b0}};
+    end else if (boundary) begin
+      run_reg <= phy_ready;
+      share_reg <= 4'd0;
+      slot_start_reg <= phy_ready;
+      slot_end_reg <= phy_ready & (slot_last == 5'd0);
+      width_reg <= slot_width;
+      slot_index_reg <= next_slot_index;
+    end else begin
+      share_reg <= share_reg + 4'd1;
+      slot_start_reg <= 1'b0;
+      slot_end_reg <= ({1'b0, share_reg} + 5'd1 == last_share);
+    end
+  end
+
+  // ANNOUNCED INDEX
+  // A message taken in the next cycle rides in the flit whose T3 that is: two slots back from
+  // the framing at x16 with one beat per flit, one slot back at every other width.
+  wire [FW-1:0] lead = LEAD_CYCLES >> (LOG_BEATS_FULL + {30'd0, width_reg});
+  wire [FW-1:0] slot_index_d = boundary ? next_slot_index : slot_index_reg;
+  wire [FW-1:0] carrier_back = ((BEATS_FULL << width_reg) == 5'd1) ? 10'd2 : 10'd1;
+  wire [FW-1:0] carrier_index = slot_index_d - carrier_back;
+  assign carried_index = carrier_index + lead;
+
+  // TRANSMIT LANES
+  // A flit's beats leave three cycles after its shares, so the width of T2 to T4 counts too.
+  reg [`RGL_WIDTH_W-1:0] width_t2_reg;
+  reg [`RGL_WIDTH_W-1:0] width_t3_reg;
+  reg [`RGL_WIDTH_W-1:0] width_t4_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      width_t2_reg <= `RGL_WIDTH_FULL;
+      width_t3_reg <= `RGL_WIDTH_FULL;
+      width_t4_reg <= `RGL_WIDTH_FULL;
+    end else begin
+      width_t2_reg <= width_reg;
+      width_t3_reg <= width_t2_reg;
+      width_t4_reg <= width_t3_reg;
+    end
+  end
+
+  assign tx_lanes = lane_mask(
+      width_reg
+  ) | lane_mask(
+      width_t2_reg
+  ) | lane_mask(
+      width_t3_reg
+  ) | lane_mask(
+      width_t4_reg
+  );
+
+  // OUTPUTS
+  assign tx_run = run_reg;
+  assign tx_slot_start = slot_start_reg;
+  assign tx_slot_end = slot_end_reg;
+  assign tx_share = share_reg;
+  assign tx_width = width_reg;
+
+endmodule
