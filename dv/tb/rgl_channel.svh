@@ -17,6 +17,8 @@ class rgl_channel;
   phy_vec_t line[DEPTH];
   bit line_valid[DEPTH];
   longint line_cycle[DEPTH];
+  int line_w[DEPTH];  // lanes in force for the beat
+  int line_b[DEPTH];  // beat index within its flit
   bit [1:0] tx_prev[TB_LANES];
   bit [1:0] rx_prev[TB_LANES];
 
@@ -65,7 +67,8 @@ class rgl_channel;
     // byte of the link payload, or three consecutive bytes anywhere
     TGT_PFX,
     TGT_LP,
-    TGT_BURST3
+    TGT_BURST3,
+    TGT_L0P     // flit whose message is an L0p message with op tgt_seq
   } tgt_e;
   tgt_e tgt_mode = TGT_NONE;
   int tgt_seq;
@@ -73,6 +76,15 @@ class rgl_channel;
   bit tx_mid;  // set by the env for the beat being pushed
   int tx_pfx = -1;  // set by the env: word of the first prefix in a new flit
   bit tx_new;  // set by the env: the beat is a new payload flit
+  // framing of the beat being pushed, set by the env from the transmit
+  // model: lanes, beat index, last beat of its flit and the whole flit then
+  int tx_w = TB_LANES;
+  int tx_b;
+  bit tx_last = 1;
+  flit_t tx_flit;
+  // framing of the beat returned by the last pull
+  int rx_w = TB_LANES;
+  int rx_b;
   bit [9:0] last_ack;
   int tgt_hits;
   int tgt_hit_seq = -1;  // sequence number of the last payload flit hit
@@ -259,6 +271,10 @@ class rgl_channel;
   // miscorrection that the CRC catches.
   function void make_uncorrectable(ref phy_vec_t data);
     int j, a, b, n;
+    if (tx_w != 16) begin
+      beat_uncorrectable(data);
+      return;
+    end
     j = range(0, 2);
     n = (j == 0) ? 86 : 85;
     a = range(0, n - 1);
@@ -272,9 +288,30 @@ class rgl_channel;
     injected++;
   endfunction
 
-  // flit byte b at the x16 lane mapping
+  // As above within the beat being pushed when a flit takes several beats:
+  // two bytes of one interleave among the beat's own bytes.
+  function void beat_uncorrectable(ref phy_vec_t data);
+    int j, lo, n, a, b, pa, pb;
+    lo = 16 * tx_w * tx_b;
+    j  = range(0, 2);
+    // bytes lo + first, lo + first + 3, ... of the beat are in interleave j
+    a  = (j - lo % 3 + 3) % 3;
+    n  = (16 * tx_w - a + 2) / 3;
+    pa = range(0, n - 1);
+    pb = range(0, n - 2);
+    if (pb >= pa) pb++;
+    data[rgl_flit_codec::byte_bit(lo+a+3*pa, tx_w, tx_b)+:8] ^= 8'(range(1, 255));
+    data[rgl_flit_codec::byte_bit(lo+a+3*pb, tx_w, tx_b)+:8] ^= 8'(range(1, 255));
+    uncorr_flits++;
+    injected++;
+  endfunction
+
+  // flit byte b of the beat being pushed; a byte of another beat is left
   function void flip_byte(ref phy_vec_t data, input int b);
-    data[128*(b%16)+8*(b/16)+:8] ^= 8'(range(1, 255));
+    int pos;
+    pos = (tx_w == 16) ? 128 * (b % 16) + 8 * (b / 16) : rgl_flit_codec::byte_bit(b, tx_w, tx_b);
+    if (pos < 0) return;
+    data[pos+:8] ^= 8'(range(1, 255));
     injected++;
   endfunction
 
@@ -377,10 +414,15 @@ class rgl_channel;
 
   function bit target_hit(const ref phy_vec_t data);
     flit_t f;
+    f = rgl_flit_codec::destripe(data);
+    return target_hit_flit(f);
+  endfunction
+
+  // the flit whose last beat is being pushed
+  function bit target_hit_flit(const ref flit_t f);
     rgl_lp_t lp;
     bit hit;
     if (tgt_mode == TGT_NONE || tgt_left <= 0) return 0;
-    f   = rgl_flit_codec::destripe(data);
     lp  = rgl_flit_codec::lp(f);
     hit = 0;
     if (lp.count != `RGL_COUNT_INIT) begin
@@ -393,6 +435,9 @@ class rgl_channel;
         TGT_MID: hit = tx_mid && tx_new;
         TGT_PFX: hit = tx_new && tx_pfx >= 0;
         TGT_LP, TGT_BURST3: hit = 1;
+        TGT_L0P:
+        hit = lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_L0P &&
+            lp.msg[`RGL_L0P_OP] == 3'(tgt_seq);
         default: hit = 0;
       endcase
       last_ack = lp.ack;
@@ -420,12 +465,14 @@ class rgl_channel;
     slot = int'(cyc % DEPTH);
     line_valid[slot] = valid;
     line_cycle[slot] = cyc;
+    line_w[slot] = tx_w;
+    line_b[slot] = tx_b;
     if (!valid) return;
     beats++;
     if (uncorrectable_pending > 0) begin
       make_uncorrectable(data);
       uncorrectable_pending--;
-    end else if (target_hit(data)) begin
+    end else if (tx_last && target_hit_flit(tx_flit)) begin
       case (tgt_mode)
         TGT_PFX: flip_byte(data, 4 * tx_pfx + (range(0, 3) == 0 ? range(1, 3) : 0));
         TGT_LP:  flip_byte(data, `RGL_LP_BYTE + range(0, 5));
@@ -451,6 +498,8 @@ class rgl_channel;
     if (cyc - delay < 0) return;
     if (!line_valid[slot] || line_cycle[slot] != cyc - delay) return;
     valid = 1;
+    rx_w  = line_w[slot];
+    rx_b  = line_b[slot];
     data  = decode(line[slot]);
   endfunction
 endclass

@@ -35,6 +35,7 @@ class rgl_env;
   longint             gap_start        [2];
   localparam int TX_GAP_GRACE = 16;
   int link_downs_seen;
+  int switches_seen[2];
 
   function new(virtual rgl_port_if va, virtual rgl_port_if vb);
     vif[0] = va;
@@ -251,14 +252,42 @@ class rgl_env;
         model.tx_beat(i, b, n);
       end
       if (vif[i].phy_tx_valid === 1'b1) begin
+        bit last;
         p = vif[i].phy_tx_data;
-        model.tx_flit(i, p, n);
+        last = model.tx_beat_in(i, p, n, phy.ready);
+        phy.ch[i].tx_w = model.cur_w[i];
+        phy.ch[i].tx_b = model.cur_b[i];
+        phy.ch[i].tx_last = last;
+        if (last) phy.ch[i].tx_flit = model.tx_asm[i];
+      end
+      // framing restarts with the first beat after phy_ready rises
+      if (!phy.ready) model.tx_restart[i] = 1;
+      else if (vif[i].phy_tx_valid !== 1'b1 && model.tx_state[i] == TXS_ACTIVE)
+        model.st_missing_slots[i] += 1.0 / (16 / model.tx_w[i]);
+      // a wider flit needs its lanes awake at both ends
+      if (model.st_switches[i] != switches_seen[i]) begin
+        switches_seen[i] = model.st_switches[i];
+        for (int l = 0; l < model.tx_w[i]; l++)
+        if (!phy.lane_ready[i][l] || !phy.lane_ready[1-i][l]) begin
+          rgl_report::error($sformatf(
+                            "phy_tx of %s: x%0d in use while lane %0d is not ready (ready A %h, B %h)",
+                            rgl_ref_model::inst(
+                                i
+                            ),
+                            model.tx_w[i],
+                            l,
+                            phy.lane_ready[0],
+                            phy.lane_ready[1]
+                            ));
+          break;
+        end
       end
     end
 
     // receive side: beats this cycle on phy_rx
     for (int d = 0; d < 2; d++)
-    if (phy.rx_valid[1-d] && rst_drv[1-d]) model.rx_flit(d, phy.rx_data[1-d], n);
+    if (phy.rx_valid[1-d] && rst_drv[1-d])
+      model.rx_beat_in(d, phy.rx_data[1-d], phy.rx_w[1-d], phy.rx_b[1-d], n);
     // what the model saw of each transmitted flit, for targeted corruption
     for (int i = 0; i < 2; i++) begin
       phy.ch[i].tx_new = model.last_tx_new[i];
@@ -285,6 +314,18 @@ class rgl_env;
 
     if (n >= max_cycles) finish($sformatf("cycle watchdog: test still running at cycle %0d", n));
     if (rgl_report::errors > rgl_report::max_errors) finish("");
+  endfunction
+
+  // The flit whose last beat is on phy_tx of instance i now, by the model's
+  // framing; 0 if the beat is not the last of its flit.
+  function bit peek_tx_flit(int i, output flit_t f);
+    phy_vec_t p;
+    f = model.tx_asm[i];
+    if (model.tx_b[i] != 16 / model.tx_w[i] - 1) return 0;
+    p = vif[i].phy_tx_data;
+    if (model.tx_b[i] == 0) f = '0;
+    rgl_flit_codec::beat_to_flit(f, p, model.tx_w[i], model.tx_b[i]);
+    return 1;
   endfunction
 
   // HELPERS FOR TESTS

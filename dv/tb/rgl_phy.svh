@@ -25,6 +25,8 @@ class rgl_phy;
   // beat driven on phy_rx of each instance in the current cycle
   phy_vec_t rx_data[2];
   bit rx_valid[2];
+  int rx_w[2];  // its framing as sent: lanes and beat index
+  int rx_b[2];
 
   function new(virtual rgl_port_if va, virtual rgl_port_if vb);
     vif[0] = va;
@@ -103,6 +105,8 @@ class rgl_phy;
     end else ready = 1;
     for (int i = 0; i < 2; i++) begin
       ch[1-i].pull(cyc, rx_data[i], rx_valid[i]);
+      rx_w[i] = ch[1-i].rx_w;
+      rx_b[i] = ch[1-i].rx_b;
       if (!ready) rx_valid[i] = 0;
       vif[i].phy_ready = ready;
       vif[i].phy_link_up = link_up[i];

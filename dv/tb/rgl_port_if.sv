@@ -1,7 +1,12 @@
 // Port bundle of one rgl_link instance, as seen by the testbench.
 
+`ifndef TB_LANES
+`define TB_LANES 16
+`endif
+
+// The default width is the build's, as the testbench classes use it.
 interface rgl_port_if #(
-    parameter int LANES = 16
+    parameter int LANES = `TB_LANES
 ) (
     input bit clk
 );

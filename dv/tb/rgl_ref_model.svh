@@ -38,10 +38,15 @@ class rgl_ref_model;
   // RECEIVE
   int rx_exp_seq[2];
   bit rx_unsync[2];  // sequence lost track of until re-init
+  // The far receiver of direction d may frame its flits differently from
+  // the transmitter (a lost L0p echo), so the acknowledgements they carry
+  // may never reach the sender of direction 1 - d: its NOPs and resends are
+  // not judged against them.
+  bit lp_unseen[2];
   rgl_packet last_delivered[2];
 
   // REPLAY TRACKING, per direction
-  localparam int HOLD_SLOTS = 256;
+  localparam int HOLD_SLOTS = TB_ROWS;
   // Held flits leave at one per cycle from the arrival of the missing one, and
   // a flit that arrives while they leave queues behind them. A flit that
   // arrives within this many cycles of the end of that backlog may still meet
@@ -52,6 +57,7 @@ class rgl_ref_model;
   bit fi_sent[2][TB_SEQ_MOD];
   int last_resend_seq[2];
   int resend_cnt[2][TB_SEQ_MOD];  // resends of the current flit with each number
+  int resend_total[2][TB_SEQ_MOD];  // resends with each number, never cleared
   bit last_tx_new[2];  // by instance: the flit on phy_tx this cycle
   bit last_tx_mid[2];
   int last_tx_pfx[2];  // word of the first prefix in the new flit, -1 if none
@@ -78,6 +84,55 @@ class rgl_ref_model;
   longint win_hi = -1;
 
   bit nop_hist[2][4096];  // NOP on phy_tx per instance and cycle
+
+  // TRANSMIT FRAMING AND L0P, by instance: width in force on phy_tx, next
+  // beat, flit index since framing restart, the flit being assembled, and
+  // the announcement and echo that decide the next switch. An echo that
+  // takes effect ECHO_MARGIN cycles before the first share cycle of the
+  // announced flit must switch it; nearer the index either outcome is
+  // accepted and the lanes tell which.
+  localparam int ECHO_MARGIN = 8;
+  int tx_w[2] = '{TB_LANES, TB_LANES};
+  int tx_b[2];
+  int tx_idx[2];
+  longint tx_first[2];
+  flit_t tx_asm[2];
+  bit tx_restart[2];
+  bit tx_open[2];  // a packet is open after the last word placed
+  int cur_w[2];  // framing of the last beat seen
+  int cur_b[2];
+  bit ann_v[2];
+  int ann_idx[2];
+  int ann_code[2];
+  bit ann_ep[2];
+  bit echo_v[2];  // last echo received by the instance
+  int echo_idx[2];
+  bit echo_ep[2];
+  longint echo_eff[2];
+  int st_switches[2];
+  longint last_sw[2];  // last width change or framing restart on phy_tx
+  longint wake_sent_at[2] = '{-1, -1};  // last wake-ready sent, and received (R4)
+  longint wake_rcvd_at[2] = '{-1, -1};
+  int st_announces[2];
+  longint sw_cycle[2][$];  // first beat at each new width
+  int sw_lanes[2][$];
+  bit [21:0] l0p_sent[2][$];  // L0p messages sent, with cycle and flit index
+  longint l0p_sent_cycle[2][$];
+  int l0p_sent_index[2][$];
+  bit [21:0] l0p_rcvd[2][$];  // L0p messages in good flits received
+  longint l0p_rcvd_cycle[2][$];  // in effect (R4)
+  // by width, index log2(beats per flit): new flits, prefixes placed at the
+  // exact Tx latency and flits delivered at the exact Rx latency
+  int st_tx_new_width[2][5];
+  int st_on_accept_w[2][5];
+  int st_rx_checked_w[2][5];
+  int fi_wi[2][TB_SEQ_MOD];
+  real st_missing_slots[2];  // beats missing on phy_tx while active, in slots
+
+  // RECEIVE FRAMING, by direction: beats as the PHY delivers them
+  flit_t rx_asm[2];
+  int rx_nb[2];
+  longint rx_first[2];
 
   // CREDITS OF EACH SENDER: consumed counts and limit history per select
   bit [15:0] cr_used[2][8];
@@ -123,6 +178,8 @@ class rgl_ref_model;
   int st_tx_held_msgs[2];
   int st_rx_naks[2];
   int st_rx_held[2];
+  int st_rx_slot_sure[2];  // expected flits written to a slot behind held ones
+  int st_rx_slot_maybe[2];  // expected flits near the end of a release backlog
   int st_rx_dup[2];
   int st_rx_drop_new[2];
   int st_rx_released[2];
@@ -147,6 +204,11 @@ class rgl_ref_model;
     end
   endfunction
 
+  // index of a width by its beats per flit: x16 0, x8 1, x4 2, x2 3, x1 4
+  static function int widx(int w);
+    return w == 16 ? 0 : w == 8 ? 1 : w == 4 ? 2 : w == 2 ? 3 : 4;
+  endfunction
+
   static function string inst(int i);
     return i ? "B" : "A";
   endfunction
@@ -164,6 +226,7 @@ class rgl_ref_model;
   endfunction
 
   function void clear_queue(int d);
+    tx_open[d] = 0;
     q_w[d].delete();
     q_pfx[d].delete();
     q_pkt[d].delete();
@@ -174,6 +237,8 @@ class rgl_ref_model;
   // instance i enters reset
   function void instance_reset(int i);
     clear_queue(i);
+    framing_restart(i, "reset");
+    echo_v[i] = 0;
     txp[i].reset();
     tx_state[i] = TXS_RESET;
     st_tx_new_since_reset[i] = 0;
@@ -254,34 +319,218 @@ class rgl_ref_model;
     end
   endfunction
 
-  // words available to a slot whose share cycle is t1
-  function int available(int d, longint t1);
+  // words available to a share cycle t
+  function int available(int d, longint t, int from, int size);
     int a;
     a = 0;
-    while (a < q_w[d].size() && a <= TB_PAY_WORDS && q_acc[d][a] <= t1 - 1) a++;
+    while (from + a < q_w[d].size() && a < size && q_acc[d][from+a] <= t - 1) a++;
     return a;
   endfunction
 
-  // FLIT ON phy_tx OF INSTANCE d IN CYCLE T4
+  // a packet is still open after queue word k
+  function bit open_after(int d, int k);
+    if (q_pfx[d][k]) return 1;
+    return q_off[d][k] < int'(q_pkt[d][k].len) - 1;
+  endfunction
+
+  // PLACEMENT RULE of a new-data slot at w lanes whose share 0 is in cycle
+  // t0: the flit word of each queue word taken, in pos; returns the count.
+  function int plan(int d, longint t0, int w, ref int pos[$]);
+    int base, size, a, qi, count;
+    bit open;
+    pos.delete();
+    qi = 0;
+    count = 0;
+    open = tx_open[d];
+    for (int k = 0; k < 16 / w; k++) begin
+      base = 4 * w * k;
+      size = (4 * w * (k + 1) < TB_PAY_WORDS ? 4 * w * (k + 1) : TB_PAY_WORDS) - base;
+      if (size <= 0) break;
+      a = available(d, t0 + k, qi, size);
+      for (int j = 0; j < a; j++) pos.push_back(base + j);
+      qi += a;
+      if (a > 0) begin
+        open  = open_after(d, qi - 1);
+        count = base + a;
+      end
+      // a short share closes the flit inside a packet, else it is padded
+      if (a < size && open) break;
+    end
+    return count;
+  endfunction
+
+  // TRANSMIT FRAMING, instance i: beats on phy_tx assembled into flits at
+  // the width in force. The width changes at an announced flit index whose
+  // echo has arrived, and returns to full when framing restarts.
+  function void framing_restart(int i, string why);
+    if (tx_w[i] != TB_LANES || tx_b[i] != 0)
+      rgl_report::info($sformatf(
+                       "phy_tx of %s: framing restarts at x%0d (%s)", inst(i), TB_LANES, why));
+    tx_w[i] = TB_LANES;
+    tx_b[i] = 0;
+    tx_idx[i] = 0;
+    last_sw[i] = tx_first[i];
+    ann_v[i] = 0;
+    tx_restart[i] = 0;
+  endfunction
+
+  // width of the flit that starts with beat p in cycle cyc
+  function void switch_point(int i, const ref phy_vec_t p, input longint cyc);
+    int nw, lo, hi;
+    bit match, early, late, quiet, use_new;
+    string how;
+    if (!ann_v[i] || ann_idx[i] != tx_idx[i]) return;
+    ann_v[i] = 0;
+    nw = tb_lanes_of(ann_code[i]);
+    match = echo_v[i] && echo_idx[i] == ann_idx[i] && echo_ep[i] == ann_ep[i];
+    early = match && echo_eff[i] <= cyc - TB_SHARE_LAG - ECHO_MARGIN;
+    late = !match || echo_eff[i] > cyc + 2;
+    // near the deadline: the lanes between the two widths tell
+    lo = nw < tx_w[i] ? nw : tx_w[i];
+    hi = nw < tx_w[i] ? tx_w[i] : nw;
+    quiet = 1;
+    for (int l = lo; l < hi; l++) if (p[128*l+:128] != 0) quiet = 0;
+    if (early) begin
+      use_new = 1;
+      how = "echo received in time";
+    end else if (late) begin
+      use_new = 0;
+      how = match ? "echo received too late" : "no echo received";
+    end else begin
+      use_new = (nw < tx_w[i]) ? quiet : !quiet;
+      how = "echo received near the index, width read from the lanes";
+    end
+    if (use_new && nw != tx_w[i]) begin
+      st_switches[i]++;
+      sw_cycle[i].push_back(cyc);
+      sw_lanes[i].push_back(nw);
+      rgl_report::info($sformatf(
+                       "phy_tx of %s: flit index %0d starts at x%0d in cycle %0d (was x%0d, %s)",
+                       inst(
+                           i
+                       ),
+                       tx_idx[i],
+                       nw,
+                       cyc,
+                       tx_w[i],
+                       how
+                       ));
+      tx_w[i] = nw;
+      last_sw[i] = cyc;
+    end else
+      rgl_report::info($sformatf(
+                       "phy_tx of %s: no switch to x%0d at flit index %0d in cycle %0d (%s)",
+                       inst(
+                           i
+                       ),
+                       nw,
+                       tx_idx[i],
+                       cyc,
+                       how
+                       ));
+  endfunction
+
+  // BEAT ON phy_tx OF INSTANCE i IN CYCLE cyc; ready is phy_ready then.
+  // Returns 1 when the beat completes a flit (then in tx_flit_asm).
+  function bit tx_beat_in(int i, const ref phy_vec_t p, input longint cyc, input bit ready);
+    if (tx_b[i] == 0) begin
+      if (tx_restart[i] && ready) framing_restart(i, "phy_ready rose");
+      switch_point(i, p, cyc);
+      tx_first[i] = cyc;
+      tx_asm[i]   = '0;
+    end
+    cur_w[i] = tx_w[i];
+    cur_b[i] = tx_b[i];
+    for (int l = tx_w[i]; l < TB_LANES; l++)
+    if (p[128*l+:128] != 0) begin
+      rgl_report::error($sformatf(
+                        "phy_tx of %s: lane %0d carries data at x%0d (inactive lanes are zero)",
+                        inst(
+                            i
+                        ),
+                        l,
+                        tx_w[i]
+                        ));
+      break;
+    end
+    rgl_flit_codec::beat_to_flit(tx_asm[i], p, tx_w[i], tx_b[i]);
+    tx_b[i]++;
+    if (tx_b[i] < 16 / tx_w[i]) return 0;
+    tx_b[i] = 0;
+    tx_flit(i, tx_asm[i], cyc, tx_first[i], tx_w[i]);
+    tx_idx[i] = (tx_idx[i] + 1) % TB_FIDX_MOD;
+    return 1;
+  endfunction
+
+  // L0p messages sent by instance i in a flit with index idx at w lanes
+  function void tx_l0p(int i, const ref rgl_lp_t lp, input longint cyc, input int w);
+    bit [21:0] m;
+    int want;
+    m = lp.msg;
+    if (m[`RGL_MSG_KIND] != `RGL_KIND_CTRL || m[`RGL_MSG_SUB] != `RGL_SUB_L0P) return;
+    l0p_sent[i].push_back(m);
+    l0p_sent_cycle[i].push_back(cyc);
+    l0p_sent_index[i].push_back(tx_idx[i]);
+    if (m[`RGL_L0P_OP] == `RGL_L0P_OP_WAKE) wake_sent_at[i] = cyc;
+    if (m[`RGL_L0P_OP] != `RGL_L0P_OP_ANNOUNCE) return;
+    // a growth is announced only after wake-ready was both sent and received
+    if (tb_lanes_of(
+            m[`RGL_L0P_WIDTH]
+        ) > tx_w[i] &&
+            (wake_sent_at[i] < last_sw[i] || wake_rcvd_at[i] < last_sw[i] || wake_rcvd_at[i] > cyc))
+      rgl_report::error($sformatf(
+                        "phy_tx of %s: growth to x%0d announced in cycle %0d, wake-ready sent in %0d and received in %0d (both needed since %0d)",
+                        inst(
+                            i
+                        ),
+                        tb_lanes_of(
+                            m[`RGL_L0P_WIDTH]
+                        ),
+                        cyc,
+                        wake_sent_at[i],
+                        wake_rcvd_at[i],
+                        last_sw[i]
+                        ));
+    want = (tx_idx[i] + 256 / (16 / w)) % TB_FIDX_MOD;
+    if (m[`RGL_L0P_INDEX] != want)
+      rgl_report::error($sformatf(
+                        "phy_tx of %s: announcement in flit index %0d at x%0d names index %0d, expected %0d (lead 256/B)",
+                        inst(
+                            i
+                        ),
+                        tx_idx[i],
+                        w,
+                        m[`RGL_L0P_INDEX],
+                        want
+                        ));
+    ann_v[i] = 1;
+    ann_idx[i] = m[`RGL_L0P_INDEX];
+    ann_code[i] = m[`RGL_L0P_WIDTH];
+    ann_ep[i] = m[`RGL_L0P_EPOCH];
+    st_announces[i]++;
+  endfunction
+
+  // FLIT ON phy_tx OF INSTANCE d, first beat in cycle first, last in cyc
   function bit nop_run(int i, longint from, longint to);
     for (longint c = from; c <= to; c++) if (!nop_hist[i][c%4096]) return 0;
     return 1;
   endfunction
 
-  function void tx_flit(int d, const ref phy_vec_t phy, input longint cyc);
-    flit_t f, g;
+  function void tx_flit(int d, const ref flit_t f, input longint cyc, input longint first,
+                        input int w);
+    flit_t   g;
     rgl_lp_t lp;
-    int a, exp_n, n, bad_words;
+    int exp_n, n, bad_words, sh;
+    int pos[$];
+    bit used[TB_PAY_WORDS];
     longint t1;
-    string  who;
-    f = rgl_flit_codec::destripe(phy);
+    string who;
     lp = rgl_flit_codec::lp(f);
-    nop_hist[d][cyc%4096] = 0;
     last_tx_new[d] = 0;
     last_tx_mid[d] = 0;
     last_tx_pfx[d] = -1;
     who = $sformatf("phy_tx of %s", inst(d));
-    t1 = cyc - (TB_TX_LATENCY - 1);
+    t1 = first - TB_SHARE_LAG;  // first share cycle of the slot
 
     if (check_fec) begin
       g = rgl_flit_codec::protect(f);
@@ -316,6 +565,7 @@ class rgl_ref_model;
       return;
     end
     if (tx_state[d] != TXS_ACTIVE) enter_active(d, cyc);
+    tx_l0p(d, lp, cyc, w);
     if (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK) begin
       st_tx_naks[d]++;
       if (lp.msg[`RGL_NAK_GBN]) st_tx_gbn_naks[d]++;
@@ -331,25 +581,24 @@ class rgl_ref_model;
       end
     end
 
-    a = available(d, t1);
-    exp_n = (a < TB_PAY_WORDS) ? a : TB_PAY_WORDS;
+    exp_n = plan(d, t1, w, pos);
 
     // NOP
     if (lp.count == 0) begin
       st_tx_nop[d]++;
-      nop_hist[d][cyc%4096] = 1;
+      for (longint c = first; c <= cyc; c++) nop_hist[d][c%4096] = 1;
       if (lp.seq != 0) rgl_report::error($sformatf("%s: NOP flit with sequence %0d", who, lp.seq));
-      for (int w = 0; w < TB_PAY_WORDS; w++)
-      if (f[32*w+:32] != 0) begin
-        rgl_report::error($sformatf("%s: NOP flit with non-zero word %0d", who, w));
+      for (int fw = 0; fw < TB_PAY_WORDS; fw++)
+      if (f[32*fw+:32] != 0) begin
+        rgl_report::error($sformatf("%s: NOP flit with non-zero word %0d", who, fw));
         break;
       end
-      if (!strict && exp_n > 0) nop_window_check(d, t1, a, who);
+      if (!strict && exp_n > 0) nop_window_check(d, t1, pos.size(), who);
       if (strict && exp_n > 0) begin
         rgl_report::error($sformatf(
                           "%s: NOP sent while %0d words were queued for its slot (share cycle %0d)%s",
                           who,
-                          a,
+                          pos.size(),
                           t1,
                           late_note(
                               d, 0, t1
@@ -377,8 +626,10 @@ class rgl_ref_model;
     // NEW FLIT: placement rule
     st_tx_new[d]++;
     st_tx_new_since_reset[d]++;
-    last_tx_new[d] = 1;
-    last_tx_mid[d] = 1;
+    st_tx_new_width[d][widx(w)]++;
+    fi_wi[d][lp.seq] = widx(w);
+    last_tx_new[d]   = 1;
+    last_tx_mid[d]   = 1;
     window_check(d, lp.seq, t1, who);
     tx_acked_at[d][lp.seq] = -1;
     fi_pay[d][lp.seq] = f[1887:0];
@@ -388,73 +639,90 @@ class rgl_ref_model;
     if (lp.count != exp_n) begin
       if (lp.count < exp_n)
         rgl_report::error($sformatf(
-                          "%s: flit seq %0d holds %0d words, the placement rule gives %0d (share cycle %0d)%s",
+                          "%s: flit seq %0d at x%0d holds %0d words, the placement rule gives %0d (share cycle %0d)%s",
                           who,
                           lp.seq,
+                          w,
                           lp.count,
                           exp_n,
                           t1,
                           late_note(
-                              d, lp.count, t1
+                              d, pos.size(), t1
                           )
                           ));
       else
         rgl_report::error($sformatf(
-                          "%s: flit seq %0d holds %0d words but only %0d were accepted by cycle %0d (Tx latency below %0d)",
+                          "%s: flit seq %0d at x%0d holds %0d words but the placement rule gives %0d from the words accepted by cycle %0d (Tx latency below %0d)",
                           who,
                           lp.seq,
+                          w,
                           lp.count,
                           exp_n,
                           t1 - 1,
                           TB_TX_LATENCY
                           ));
     end
-    n = lp.count;
-    if (n > q_w[d].size()) n = q_w[d].size();
+    n = pos.size();
     bad_words = 0;
     fi_body[d][lp.seq] = 0;
-    for (int w = 0; w < n; w++) begin
+    foreach (used[k]) used[k] = 0;
+    for (int k = 0; k < n; k++) begin
       bit [31:0] got, want, mask;
-      got  = f[32*w+:32];
-      want = q_w[d][w];
-      mask = q_pfx[d][w] ? ~(32'h1 << `RGL_PFX_POOL) : 32'hffff_ffff;
+      int fw;
+      fw = pos[k];
+      used[fw] = 1;
+      got = f[32*fw+:32];
+      want = q_w[d][k];
+      mask = q_pfx[d][k] ? ~(32'h1 << `RGL_PFX_POOL) : 32'hffff_ffff;
       if ((got & mask) != (want & mask)) begin
         if (bad_words < 3)
           rgl_report::error($sformatf(
                             "%s: flit seq %0d word %0d is %h, expected %h (%s of %s)",
                             who,
                             lp.seq,
-                            w,
+                            fw,
                             got,
                             want,
-                            q_pfx[d][w] ? "prefix" : $sformatf(
-                                "body word %0d", q_off[d][w]
+                            q_pfx[d][k] ? "prefix" : $sformatf(
+                                "body word %0d", q_off[d][k]
                             ),
-                            q_pkt[d][w].describe()
+                            q_pkt[d][k].describe()
                             ));
         bad_words++;
       end
-      if (q_pfx[d][w]) last_tx_mid[d] = 0;
-      if (q_pfx[d][w] && last_tx_pfx[d] < 0) last_tx_pfx[d] = w;
-      if (q_pfx[d][w]) begin
-        if (got[`RGL_PFX_POOL] && q_pkt[d][w].cls == `RGL_CLASS_NP)
+      if (q_pfx[d][k]) last_tx_mid[d] = 0;
+      if (q_pfx[d][k] && last_tx_pfx[d] < 0) last_tx_pfx[d] = fw;
+      if (q_pfx[d][k]) begin
+        if (got[`RGL_PFX_POOL] && q_pkt[d][k].cls == `RGL_CLASS_NP)
           rgl_report::error($sformatf(
-                            "%s: non-posted %s uses the shared pool", who, q_pkt[d][w].describe()));
-        if (q_acc[d][w] == t1 - 1) st_on_accept[d]++;
-        else st_queued[d]++;
-        charge(d, got, q_pkt[d][w], q_acc[d][w], who);
+                            "%s: non-posted %s uses the shared pool", who, q_pkt[d][k].describe()));
+        // placed in the share cycle after its acceptance: exact Tx latency
+        sh = fw / (4 * w);
+        if (q_acc[d][k] == t1 + sh - 1) begin
+          st_on_accept[d]++;
+          st_on_accept_w[d][widx(w)]++;
+        end else st_queued[d]++;
+        charge(d, got, q_pkt[d][k], q_acc[d][k], who);
       end else if (!fi_body[d][lp.seq]) begin
         fi_body[d][lp.seq] = 1;
-        fi_pkt[d][lp.seq]  = q_pkt[d][w];
-        fi_off[d][lp.seq]  = q_off[d][w];
+        fi_pkt[d][lp.seq]  = q_pkt[d][k];
+        fi_off[d][lp.seq]  = q_off[d][k];
       end
     end
-    for (int w = lp.count; w < TB_PAY_WORDS; w++)
-    if (f[32*w+:32] != 0) begin
-      rgl_report::error($sformatf("%s: flit seq %0d has non-zero unused word %0d", who, lp.seq, w));
+    // padding inside the count and the unused words are zero
+    for (int fw = 0; fw < TB_PAY_WORDS; fw++)
+    if (!used[fw] && f[32*fw+:32] != 0) begin
+      rgl_report::error($sformatf(
+                        "%s: flit seq %0d has non-zero %s word %0d",
+                        who,
+                        lp.seq,
+                        fw < lp.count ? "padding" : "unused",
+                        fw
+                        ));
       break;
     end
-    for (int w = 0; w < n; w++) begin
+    if (n > 0) tx_open[d] = open_after(d, n - 1);
+    for (int k = 0; k < n; k++) begin
       void'(q_w[d].pop_front());
       void'(q_pfx[d].pop_front());
       void'(q_pkt[d].pop_front());
@@ -468,7 +736,7 @@ class rgl_ref_model;
   function void check_resend(int d, const ref flit_t f, input rgl_lp_t lp, input string who,
                              input longint t1);
     int dst;
-    if (tx_acked_at[d][lp.seq] >= 0 && tx_acked_at[d][lp.seq] <= t1 - ACK_MARGIN)
+    if (tx_acked_at[d][lp.seq] >= 0 && tx_acked_at[d][lp.seq] <= t1 - ACK_MARGIN && !lp_unseen[1-d])
       rgl_report::error($sformatf(
                         "%s: resend of sequence %0d in share cycle %0d, acknowledged in cycle %0d",
                         who,
@@ -506,6 +774,7 @@ class rgl_ref_model;
     end
     last_resend_seq[d] = lp.seq;
     resend_cnt[d][lp.seq]++;
+    resend_total[d][lp.seq]++;
   endfunction
 
   // the row of a new flit is free in its share cycle: the flit one row
@@ -543,7 +812,7 @@ class rgl_ref_model;
     row_free = !fi_sent[d][prev] ||
         (tx_acked_at[d][prev] >= 0 && tx_acked_at[d][prev] <= t1 - ACK_MARGIN);
     span_ok = (tx_next_seq[d] - tx_oldest[d] + TB_SEQ_MOD) % TB_SEQ_MOD < `RGL_SEQ_HALF - 1;
-    if (row_free && span_ok)
+    if (row_free && span_ok && !lp_unseen[1-d])
       rgl_report::error($sformatf(
                         "%s: NOP in share cycle %0d while %0d words wait and the window is open (row of flit %0d acknowledged in cycle %0d, oldest unacknowledged %0d, next %0d)",
                         who,
@@ -670,15 +939,28 @@ class rgl_ref_model;
     return s;
   endfunction
 
-  // FLIT ARRIVING ON phy_rx OF THE FAR INSTANCE IN CYCLE R0
-  function void rx_flit(int d, const ref phy_vec_t phy, input longint cyc);
-    flit_t   f;
+  // BEAT ARRIVING ON phy_rx, direction d, sent as beat b at w lanes
+  function void rx_beat_in(int d, const ref phy_vec_t p, input int w, input int b,
+                           input longint cyc);
+    if (b != rx_nb[d]) begin
+      rx_nb[d] = 0;
+      if (b != 0) return;
+    end
+    if (b == 0) rx_first[d] = cyc;
+    rgl_flit_codec::beat_to_flit(rx_asm[d], p, w, b);
+    rx_nb[d] = b + 1;
+    if (rx_nb[d] < 16 / w) return;
+    rx_nb[d] = 0;
+    rx_flit(d, rx_asm[d], cyc);
+  endfunction
+
+  // FLIT ARRIVING ON phy_rx, last beat in cycle cyc
+  function void rx_flit(int d, flit_t f, input longint cyc);
     rgl_lp_t lp;
     int ncorr, r;
     bit good;
     r = 1 - d;
     st_rx_arrivals[d]++;
-    f = rgl_flit_codec::destripe(phy);
     good = rgl_flit_codec::decode(f, ncorr);
     if (!good) begin
       st_rx_bad[d]++;
@@ -691,6 +973,19 @@ class rgl_ref_model;
     if (ncorr != 0) st_rx_corrected[d]++;
     if (ncorr != 0 && tx_state[r] == TXS_ACTIVE) st_rx_corrected_active[d]++;
     lp = rgl_flit_codec::lp(f);
+    if (lp.count <= TB_PAY_WORDS && lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL &&
+        lp.msg[`RGL_MSG_SUB] == `RGL_SUB_L0P) begin
+      l0p_rcvd[r].push_back(lp.msg);
+      l0p_rcvd_cycle[r].push_back(cyc + 4);
+      if (lp.msg[`RGL_L0P_OP] == `RGL_L0P_OP_WAKE) wake_rcvd_at[r] = cyc + 4;
+      // echoes are acted on in every link state
+      if (lp.msg[`RGL_L0P_OP] == `RGL_L0P_OP_ECHO) begin
+        echo_v[r]   = 1;
+        echo_idx[r] = lp.msg[`RGL_L0P_INDEX];
+        echo_ep[r]  = lp.msg[`RGL_L0P_EPOCH];
+        echo_eff[r] = cyc + 4;
+      end
+    end
     if (lp.count != `RGL_COUNT_INIT && lp.count <= TB_PAY_WORDS) credit_update(r, lp.msg, cyc);
     if (lp.count != `RGL_COUNT_INIT && lp.count <= TB_PAY_WORDS && tx_state[r] == TXS_ACTIVE) begin
       st_rx_good_active_since_reset[d]++;
@@ -720,6 +1015,9 @@ class rgl_ref_model;
       rx_last_seq[d] = s;
     if (dst == 0) begin
       on_arrival = rx_held_n[d] == 0 && cyc > rx_release_until[d] + RELEASE_MARGIN;
+      // for the HELD counter: an expected flit that goes to its hold slot
+      if (rx_held_n[d] != 0) st_rx_slot_sure[d]++;
+      else if (!on_arrival) st_rx_slot_maybe[d]++;
       rx_deliver(d, s, cyc, on_arrival, corrected);
       k = 0;
       while (rx_held[d][rx_exp_seq[d]]) begin
@@ -883,6 +1181,7 @@ class rgl_ref_model;
                             ));
         else begin
           st_rx_checked[d]++;
+          st_rx_checked_w[d][fi_wi[d][e.chk_seq[k]]]++;
           if (rx_corr[d][e.chk_seq[k]]) st_rx_corr_checked[d]++;
           if (r0 >= win_lo && r0 < win_hi) st_win_checked[d]++;
         end

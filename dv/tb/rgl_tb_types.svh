@@ -1,13 +1,31 @@
 // GEOMETRY
-localparam int TB_LANES = 16;
+// The build under test comes from TB_LANES (16 large, 4 small).
+`ifndef TB_LANES
+`define TB_LANES 16
+`endif
+localparam int TB_LANES = `TB_LANES;
+localparam bit TB_SMALL = (TB_LANES != 16);
 localparam int TB_SEGS = TB_LANES / 2;
 localparam int TB_PHY_BITS = TB_LANES * 128;
 localparam int TB_SEG_BITS = TB_SEGS * 256;
 localparam int TB_PAY_WORDS = 59;
-localparam int TB_TX_LATENCY = 4;
-localparam int TB_RX_LATENCY = 6;
+localparam int TB_TX_LATENCY = TB_SMALL ? `RGL_TX_LATENCY_S : `RGL_TX_LATENCY_L;
+localparam int TB_SHARE_LAG = TB_TX_LATENCY - 1;  // share cycle to its beat on phy_tx
+localparam int TB_RX_LATENCY = `RGL_RX_LATENCY;
 localparam int TB_SEQ_MOD = 1024;
+localparam int TB_ROWS = TB_SMALL ? 64 : 256;  // replay rows and hold slots
+localparam int TB_FIDX_MOD = 1024;
 localparam bit [31:0] TB_ID_VALUE = `RGL_ID_VALUE;
+localparam int TB_NARROWEST = TB_SMALL ? 2 : 3;  // widest code in use
+
+// beats per flit and lanes of a width code
+function automatic int tb_lanes_of(int code);
+  return TB_LANES >> code;
+endfunction
+
+function automatic int tb_beats_of(int code);
+  return 16 / (TB_LANES >> code);
+endfunction
 
 typedef bit [TB_PHY_BITS-1:0] phy_vec_t;
 typedef bit [2047:0] flit_t;
@@ -235,6 +253,28 @@ class rgl_flit_codec;
     l.ack = v[`RGL_LP_ACK];
     l.msg = v[`RGL_LP_MSG];
     return l;
+  endfunction
+
+  // PHY LANE MAPPING
+  // Beat b at w lanes carries flit bytes 16wb to 16w(b+1)-1; beat byte j is
+  // on lane j mod w at byte position j / w.
+  static function void beat_to_flit(ref flit_t f, input phy_vec_t p, input int w, input int b);
+    for (int j = 0; j < 16 * w; j++) f[8*(16*w*b+j)+:8] = p[128*(j%w)+8*(j/w)+:8];
+  endfunction
+
+  static function phy_vec_t flit_to_beat(const ref flit_t f, input int w, input int b);
+    phy_vec_t p;
+    p = '0;
+    for (int j = 0; j < 16 * w; j++) p[128*(j%w)+8*(j/w)+:8] = f[8*(16*w*b+j)+:8];
+    return p;
+  endfunction
+
+  // phy bit of flit byte i in beat b at w lanes, -1 if another beat holds it
+  static function int byte_bit(int i, int w, int b);
+    int j;
+    j = i - 16 * w * b;
+    if (j < 0 || j >= 16 * w) return -1;
+    return 128 * (j % w) + 8 * (j / w);
   endfunction
 
   // PHY lane mapping at x16: flit byte j on lane j mod 16, byte j / 16

@@ -56,6 +56,23 @@ class rgl_tests extends rgl_env;
       "credits_np_exhausted": test_credits_np_exhausted();
       "review_init_lost_answers": test_review_init_lost_answers();
       "review_np_store_at_pool": test_review_np_deadlock(1);
+      "l0p_widths_a": test_l0p_widths(0);
+      "l0p_widths_b": test_l0p_widths(1);
+      "l0p_idle_slots": test_l0p_idle_slots();
+      "l0p_crossing": test_l0p_crossing();
+      "l0p_timeouts": test_l0p_timeouts();
+      "l0p_corrupt": test_l0p_corrupt();
+      "l0p_index_wrap": test_l0p_index_wrap();
+      "l0p_during_replay": test_l0p_during_replay();
+      "l0p_retrain_mid": test_l0p_retrain_mid();
+      "l0p_latency": test_l0p_latency();
+      "regs_map": test_regs_map();
+      "regs_counters": test_regs_counters();
+      "regs_retrain": test_regs_retrain();
+      "regs_interrupts": test_regs_interrupts();
+      "regs_collisions": test_regs_collisions();
+      "regs_init_epoch": test_regs_init_epoch();
+      "credits_update_loss": test_credits_update_loss();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -115,6 +132,9 @@ class rgl_tests extends rgl_env;
       $display(
           "RESULT Rx rate %s: %0.4f flits/cycle delivered at the fixed latency, %0.4f flits/cycle arriving, over %0d cycles",
           d ? "B to A" : "A to B", exact[d], arrive[d], window);
+      // one flit per beats-per-flit cycles at full width
+      arrive[d] = arrive[d] * tb_beats_of(0);
+      exact[d]  = exact[d] * tb_beats_of(0);
       if (arrive[d] < 0.95)
         rgl_report::error($sformatf(
                           "direction %0d: only %0.3f flits/cycle arrived, the Rx rate cannot be measured",
@@ -168,7 +188,8 @@ class rgl_tests extends rgl_env;
     bit e;
     bring_up(delay);
     for (int i = 0; i < 2; i++) begin
-      expect_reg(i, `RGL_REG_BUILD, 32'h0fff_ffff, {4'h0, 12'd256, 8'd8, 8'd16}, "BUILD");
+      expect_reg(i, `RGL_REG_BUILD, 32'h0fff_ffff, {4'h0, 12'(TB_ROWS), 8'(TB_SEGS), 8'(TB_LANES)},
+                 "BUILD");
       expect_reg(i, `RGL_REG_REPLAY_TIMER, 32'hffff, `RGL_DEF_REPLAY_TIMER,
                  "REPLAY_TIMER reset value");
       expect_reg(i, `RGL_REG_REPLAY_LIMIT, 32'hff, `RGL_DEF_REPLAY_LIMIT,
@@ -323,7 +344,7 @@ class rgl_tests extends rgl_env;
     sent_phy.delete();
     for (int t = 100; t < 104; t++) begin
       for (int w = 0; w < TB_PHY_BITS / 32; w++) a[32*w+:32] = $urandom;
-      if (t == 101) ch.dfe_burst(5, 1);
+      if (t == 101) ch.dfe_burst(5 % TB_LANES, 1);
       ch.push(t, a, 1);
       sent_phy.push_back(a);
     end
@@ -374,4 +395,6 @@ class rgl_tests extends rgl_env;
 
   `include "rgl_tests_errors.svh"
   `include "rgl_tests_review.svh"
+  `include "rgl_tests_regs.svh"
+  `include "rgl_tests_l0p.svh"
 endclass

@@ -489,19 +489,22 @@ endtask
 // the replay timer's go-back-N resends flits that B already holds. They
 // arrive as duplicates and every packet is still delivered once.
 task test_double_loss_gbn();
-  int s, n;
+  int s, n, n0;
   err_bring_up(30, 111);
   write_reg(0, `RGL_REG_REPLAY_TIMER, 250);
   write_reg(1, `RGL_REG_NAK_RETRY, 3000);
   err_saturate(8, 256);
   wait_cycles(300);
-  s = (model.tx_next_seq[0] + 20) % TB_SEQ_MOD;
+  s  = (model.tx_next_seq[0] + 20) % TB_SEQ_MOD;
+  // counted over every copy of the number: with a fast recovery the number
+  // can come round again before the count is read
+  n0 = model.resend_total[0][s];
   phy.ch[1].target(rgl_channel::TGT_HELD, 100000);
   phy.ch[0].target(rgl_channel::TGT_SEQ, 2, s);
   err_wait_hits(0, 2, 2000, "flit and its resend");
   wait_cycles(1200);
   phy.ch[1].target(rgl_channel::TGT_NONE, 0);
-  n = model.resend_cnt[0][s];
+  n = model.resend_total[0][s] - n0;
   err_finish_traffic(200, max_cycles);
   err_end_checks();
   err_expect(n >= 2, $sformatf("flit %0d resent %0d times, expected a resend and a go-back-N", s, n
@@ -520,7 +523,8 @@ task test_channel_selftest();
   flit_t f, g;
   phy_vec_t a, b;
   bit good;
-  int nc;
+  int nc, eb;
+  longint tb;
   ch = new("self-test channel");
   ch.seed(5);
   ch.set_delay(1);
@@ -534,11 +538,21 @@ task test_channel_selftest();
     for (int w = 0; w < 64; w++) f[32*w+:32] = $urandom;
     f[1888+:6] = 6'($urandom_range(0, 59));
     f = rgl_flit_codec::protect(f);
-    a = rgl_flit_codec::stripe(f);
-    ch.push(t, a, 1);
-    ch.pull(t + 1, b, good);
-    if (!good) rgl_report::error($sformatf("self-test channel lost beat %0d", t));
-    g = rgl_flit_codec::destripe(b);
+    // one correctable event in one beat of the flit, at full width
+    eb = (tb_beats_of(0) > 1) ? $urandom_range(0, tb_beats_of(0) - 1) : 0;
+    for (int k = 0; k < tb_beats_of(0); k++) begin
+      ch.tx_w = TB_LANES;
+      ch.tx_b = k;
+      ch.tx_last = k == tb_beats_of(0) - 1;
+      ch.tx_flit = f;
+      if (t < 1500) ch.correctable_rate = (k == eb) ? 1.0 : 0.0;
+      a = rgl_flit_codec::flit_to_beat(f, TB_LANES, k);
+      ch.push(tb, a, 1);
+      ch.pull(tb + 1, b, good);
+      tb++;
+      if (!good) rgl_report::error($sformatf("self-test channel lost beat %0d", t));
+      rgl_flit_codec::beat_to_flit(g, b, TB_LANES, k);
+    end
     good = rgl_flit_codec::decode(g, nc);
     if (t < 1500 && (!good || g != f || nc == 0))
       rgl_report::error($sformatf(
@@ -555,15 +569,17 @@ task test_channel_selftest();
   ch.clear_errors();
   f = '0;
   f[1888+:48] = {2'(`RGL_KIND_CTRL), 2'(`RGL_SUB_NAK), 18'h0, 10'd0, 10'd7, 6'd0};
-  a = rgl_flit_codec::stripe(f);
   ch.target(rgl_channel::TGT_NAK, 1);
-  if (!ch.target_hit(a) || ch.target_hit(a)) rgl_report::error("nak target not hit exactly once");
+  if (!ch.target_hit_flit(f) || ch.target_hit_flit(f))
+    rgl_report::error("nak target not hit exactly once");
   f[1888+:48] = {2'(`RGL_KIND_HELD), 10'd3, 10'd9, 10'd0, 10'd4, 6'd5};
-  a = rgl_flit_codec::stripe(f);
   ch.target(rgl_channel::TGT_HELD, 1);
-  if (!ch.target_hit(a)) rgl_report::error("held-range target not hit");
+  if (!ch.target_hit_flit(f)) rgl_report::error("held-range target not hit");
   ch.target(rgl_channel::TGT_SEQ, 1, 4);
-  if (!ch.target_hit(a)) rgl_report::error("sequence target not hit");
+  if (!ch.target_hit_flit(f)) rgl_report::error("sequence target not hit");
+  f[1888+:48] = {2'(`RGL_KIND_CTRL), 2'(`RGL_SUB_L0P), 3'(`RGL_L0P_OP_ECHO), 15'h0, 20'h0, 6'd0};
+  ch.target(rgl_channel::TGT_L0P, 1, `RGL_L0P_OP_ECHO);
+  if (!ch.target_hit_flit(f)) rgl_report::error("L0p echo target not hit");
   rgl_report::info($sformatf(
                    "channel self-test: %0d slips, %0d DFE and %0d cross-lane bursts, %0d uncorrectable flits",
                    ch.slips,

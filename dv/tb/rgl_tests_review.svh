@@ -2,9 +2,15 @@
 // Directed tests for the cases of the second review of the plan and for the
 // credit cases of the test plan. Included in class rgl_tests.
 
-localparam int RV_NP_HDR = `RGL_L_HDR_NP;
-localparam int RV_HDR_TOTAL = `RGL_L_HDR_P + `RGL_L_HDR_NP + `RGL_L_HDR_CPL + `RGL_L_HDR_SH;
-localparam int RV_DATA_TOTAL = `RGL_L_DATA_P + `RGL_L_DATA_NP + `RGL_L_DATA_CPL + `RGL_L_DATA_SH;
+localparam int RV_NP_HDR = TB_SMALL ? `RGL_S_HDR_NP : `RGL_L_HDR_NP;
+localparam int RV_HDR_TOTAL = TB_SMALL ?
+    `RGL_S_HDR_P + `RGL_S_HDR_NP + `RGL_S_HDR_CPL + `RGL_S_HDR_SH :
+    `RGL_L_HDR_P + `RGL_L_HDR_NP + `RGL_L_HDR_CPL + `RGL_L_HDR_SH;
+localparam int RV_DATA_TOTAL = TB_SMALL ?
+    `RGL_S_DATA_P + `RGL_S_DATA_NP + `RGL_S_DATA_CPL + `RGL_S_DATA_SH :
+    `RGL_L_DATA_P + `RGL_L_DATA_NP + `RGL_L_DATA_CPL + `RGL_L_DATA_SH;
+localparam int RV_FLAG_HDR = TB_SMALL ? `RGL_S_FLAG_HDR : `RGL_L_FLAG_HDR;
+localparam int RV_FLAG_DATA = TB_SMALL ? `RGL_S_FLAG_DATA : `RGL_L_FLAG_DATA;
 
 // PORT MONITOR
 // Sampled at the rising edge, like the environment's own sample phase.
@@ -115,9 +121,7 @@ function void rv_sample(int i);
                       ));
   end
 
-  if (rv_hist_on && vif[i].phy_tx_valid === 1'b1) begin
-    p  = vif[i].phy_tx_data;
-    f  = rgl_flit_codec::destripe(p);
+  if (rv_hist_on && vif[i].phy_tx_valid === 1'b1 && peek_tx_flit(i, f)) begin
     lp = rgl_flit_codec::lp(f);
     rv_count_hist[i][lp.count]++;
   end
@@ -132,8 +136,7 @@ task rv_loss_hook(int i);
   forever begin
     @(negedge vif[0].clk);
     if (vif[i].rst_n !== 1'b1 || vif[i].phy_tx_valid !== 1'b1 || !phy.ready) continue;
-    p  = vif[i].phy_tx_data;
-    f  = rgl_flit_codec::destripe(p);
+    if (!peek_tx_flit(i, f)) continue;
     lp = rgl_flit_codec::lp(f);
     if (lp.count == 0 || lp.count > TB_PAY_WORDS) continue;
     foreach (rv_tgt_seq[k]) begin
@@ -469,7 +472,7 @@ task test_review_flag_wait();
             rv_acc_cls[0][`RGL_CLASS_NP],
             RV_NP_HDR
             ));
-  rv_expect(rv_acc_cls[0][`RGL_CLASS_NP] > RV_NP_HDR - `RGL_L_FLAG_HDR - 8, $sformatf(
+  rv_expect(rv_acc_cls[0][`RGL_CLASS_NP] > RV_NP_HDR - RV_FLAG_HDR - 8, $sformatf(
             "A's non-posted flag cleared after only %0d packets", rv_acc_cls[0][`RGL_CLASS_NP]));
 
   // COMPLETIONS PASS WHILE NON-POSTED WAITS
@@ -676,14 +679,14 @@ task test_credits_stalled_consumer();
   longint deadline, quiet_from;
   longint data, hdr;
   int acc0;
-  size[0] = `RGL_L_HDR_P;
-  size[1] = `RGL_L_DATA_P;
-  size[2] = `RGL_L_HDR_NP;
-  size[3] = `RGL_L_DATA_NP;
-  size[4] = `RGL_L_HDR_CPL;
-  size[5] = `RGL_L_DATA_CPL;
-  size[6] = `RGL_L_HDR_SH;
-  size[7] = `RGL_L_DATA_SH;
+  size[0] = TB_SMALL ? `RGL_S_HDR_P : `RGL_L_HDR_P;
+  size[1] = TB_SMALL ? `RGL_S_DATA_P : `RGL_L_DATA_P;
+  size[2] = TB_SMALL ? `RGL_S_HDR_NP : `RGL_L_HDR_NP;
+  size[3] = TB_SMALL ? `RGL_S_DATA_NP : `RGL_L_DATA_NP;
+  size[4] = TB_SMALL ? `RGL_S_HDR_CPL : `RGL_L_HDR_CPL;
+  size[5] = TB_SMALL ? `RGL_S_DATA_CPL : `RGL_L_DATA_CPL;
+  size[6] = TB_SMALL ? `RGL_S_HDR_SH : `RGL_L_HDR_SH;
+  size[7] = TB_SMALL ? `RGL_S_DATA_SH : `RGL_L_DATA_SH;
   rv_start_monitor();
   bring_up(rv_plusarg_int("delay", 25));
   rv_np_hdr_check = 1;
@@ -739,7 +742,7 @@ task test_credits_stalled_consumer();
     int ah, ad;
     ah = size[2*pool] - int'(model.cr_used[0][2*pool]);
     ad = size[2*pool+1] - int'(model.cr_used[0][2*pool+1]);
-    rv_expect(ah < `RGL_L_FLAG_HDR || ad < `RGL_L_FLAG_DATA, $sformatf(
+    rv_expect(ah < RV_FLAG_HDR || ad < RV_FLAG_DATA, $sformatf(
               "every flag of A is clear, but pool %0d still holds %0d headers and %0d data words",
               pool,
               ah,
@@ -872,8 +875,7 @@ task rv_init_loss_hook(int i, int n);
     @(negedge vif[0].clk);
     if (rv_init_lost[i] >= n) continue;
     if (vif[i].rst_n !== 1'b1 || vif[i].phy_tx_valid !== 1'b1 || !phy.ready) continue;
-    p  = vif[i].phy_tx_data;
-    f  = rgl_flit_codec::destripe(p);
+    if (!peek_tx_flit(i, f)) continue;
     lp = rgl_flit_codec::lp(f);
     if (lp.count != `RGL_COUNT_INIT || lp.msg[`RGL_INIT_HEARD] != 1'b1) continue;
     phy.ch[i].uncorrectable_flits(1);

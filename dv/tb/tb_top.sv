@@ -1,12 +1,17 @@
-// Two large link instances back to back through the channel model.
+// Two link instances back to back through the channel model.
 
 `timescale 1ps / 1ps
 `include "rgl_defs.vh"
 
+// large build unless TB_LANES says otherwise
+`ifndef TB_LANES
+`define TB_LANES 16
+`endif
+
 module tb;
   import rgl_tb_pkg::*;
 
-  localparam int LANES = 16;
+  localparam int LANES = `TB_LANES;
   localparam int HALF_PERIOD = 1143;  // 437.5 MHz
 
   bit clk;
