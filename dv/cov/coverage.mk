@@ -1,21 +1,51 @@
 # COVERAGE
 # Line and branch coverage of the RTL (rtl/*.v, *.vh) under Verilator, from the
-# unit testbenches (both builds) and the top-level tests in COV_TOP_TESTS. Runs
-# are merged over every instance and parameter set (hierarchy and module suffix
-# are dropped), so a point counts once per source location and is covered when
-# any run hits it once. A file without points fails unless dv/cov/exclusions.txt
-# names it, and each exclusion there carries a reason.
-COV_DIR = $(BUILD_DIR)/cov
+# unit testbenches (both builds) and the top-level tests in COV_TOP_TESTS, and
+# the cover points of dv/cov/rgl_cover_*.sv. Runs are merged over every
+# instance and parameter set (hierarchy and module suffix are dropped), so a
+# point counts once per source location and is covered when any run hits it
+# once. A file without points fails unless dv/cov/exclusions.txt names it, and
+# each exclusion there carries a reason. Every cover point is listed with its
+# hit count, and one that no run hit fails unless it is excluded.
+COV_DIR ?= $(BUILD_DIR)/cov
+override COV_DIR := $(abspath $(COV_DIR))
 COV_UNITS ?= $(UNIT_TESTS)
-COV_TOP_TESTS ?=
+# The top-level tests that, with the unit runs, reach every point that the
+# other top-level tests reach: traffic with a reset of one end, every kind of
+# channel error and replay, crossing L0p requests and the registers.
+COV_TOP_TESTS ?= reset_a_mid_traffic error_mix l0p_crossing apb_after_reset
+# The simulator runs every seed and build of the units in make test. Under
+# Verilator only the runs that reach points of their own are kept: the top
+# level reaches every point of the large build's FEC, packer and control
+# runs, and the seeds after the first reached no new point.
+COV_ARGS_ctrl = LANE_BUILDS=4
+COV_ARGS_fec = LANE_BUILDS=4 SEEDS=1
+COV_ARGS_packer = LANE_BUILDS=4 SEEDS=1
+COV_ARGS_formatter = SEEDS=1
 COV_GOAL = 90
+# Builds run side by side, COV_JOBS at a time, each compiling its C++ with
+# COV_BUILD_JOBS processes. The longest jobs go first: the top level, then
+# the units in COV_FIRST.
+COV_JOBS ?= $(shell nproc)
+COV_BUILD_JOBS ?= 2
 COV_FILES = $(notdir $(wildcard $(ROOT)/rtl/*.v $(ROOT)/rtl/*.vh))
-cov_flags = --coverage-line --coverage-user
+COV_POINT_FILES = $(wildcard $(ROOT)/dv/cov/rgl_cover_*.sv)
+COV_LOG_DIR = $(COV_DIR)/logs
+# Verilator hands every randomize() to an SMT solver, which takes most of the
+# run time. Yices answers these small problems about four times faster than
+# the default Z3.
+COV_SOLVER ?= $(if $(shell command -v yices-smt2),yices-smt2 --incremental,z3 --in)
+# The models are compiled at -O1, which builds faster than the default -Os
+# and runs ten times faster than -O0. Loops are left as loops: unrolled, the
+# word loops of the receive path made ten times more C++ and ran no faster.
+# Without module inlining the two link instances of the top level share one
+# copy of the code.
+cov_flags = --coverage-line --coverage-user -fno-inline --unroll-count 1 -CFLAGS -O1 -j $(COV_BUILD_JOBS)
 cov_dat = +verilator+coverage+file+$(COV_DIR)/dat/$(1).dat
 cov_top_build = cd $(ROOT) && verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint \
-  -Wno-style -j $(shell nproc) $(cov_flags) -f $(TB_LIST) --top-module $(TB_TOP) -Mdir $(COV_DIR)/top -o vtb
+  -Wno-style $(cov_flags) -f $(TB_LIST) --top-module $(TB_TOP) -Mdir $(COV_DIR)/top -o vtb
 cov_top_run = cd $(ROOT) && $(COV_DIR)/top/vtb +verilator+seed+$(TOP_SEED) +test=$(1) $(call cov_dat,top-$(1)) && \
-  grep -q '^TEST $(1) PASS' $(LOG_DIR)/cov-top-$(1).log
+  grep -q '^TEST $(1) PASS' $(COV_LOG_DIR)/cov-top-$(1).log
 # Every exclusion needs a reason. The points whose first line lies in an excluded
 # range are dropped from the merged data.
 cov_check_exclusions = awk '/^[ \t]*(\#|$$)/ { next } NF < 3 { print "no reason: " $$0; bad = 1 } \
@@ -28,24 +58,48 @@ cov_exclude = awk 'NR == FNR { if ($$0 !~ /^[ \t]*(\#|$$)/) { n = split($$2, r, 
 # $(call cov_count,DAT,TYPE) prints the covered and total points of TYPE
 cov_count = if grep -a -q -P '\x01t\x02$(2)\x01' $(1); then verilator_coverage --annotate-min 1 --filter-type $(2) $(1) | \
   awk '$$1 == "$(2)" { gsub(/[()\/]/, " "); print $$4, $$5 }'; else echo 0 0; fi
+# The cover points declared in the sources, as MODULE.LABEL FILE, so that a
+# point missing from the data fails instead of going unlisted.
+cov_declared = for f in $(COV_POINT_FILES:$(ROOT)/%=%); do \
+  m=$$(basename $$f .sv); sed -n -E "s|^[ \t]*(c_[A-Za-z0-9_]+)[ \t]*:.*|$$m.\1 $$f|p" $$f; done
 
-.PHONY: coverage coverage-report
+.PHONY: coverage coverage-report cov-job-top $(addprefix cov-job-,$(COV_UNITS))
 
-# The unit builds go below COV_DIR. Their folders named after the unit are made
-# here, as Verilator makes only the last folder of -Mdir.
+# Each job writes its checks to NAME.out and its exit status to NAME.rc. A job
+# fails on a FAIL line, a status other than 0, or no PASS line at all.
+COV_FIRST = ctrl formatter fec
+COV_JOB_LIST = $(if $(COV_TOP_TESTS),top) $(filter $(COV_FIRST),$(COV_UNITS)) \
+  $(filter-out $(COV_FIRST),$(COV_UNITS))
+coverage: export VERILATOR_SOLVER = $(COV_SOLVER)
+coverage: LOG_DIR = $(COV_LOG_DIR)
 coverage:
-	@st=0; cd $(ROOT) && rm -rf $(COV_DIR)/dat $(COV_DIR)/runs.status && \
-	  mkdir -p $(COV_DIR)/dat $(LOG_DIR) $(addprefix $(COV_DIR)/,$(COV_UNITS)); \
+	@st=0; cd $(ROOT) && rm -rf $(COV_DIR)/dat $(COV_DIR)/runs.status $(COV_DIR)/*.out $(COV_DIR)/*.rc && \
+	  mkdir -p $(COV_DIR)/dat $(COV_LOG_DIR) $(LOG_DIR); \
 	$(call check,cov-exclusions,$(cov_check_exclusions)) \
-	for u in $(COV_UNITS); do \
-	  $(MAKE) --no-print-directory -C dv/unit/$$u test-verilator BUILD_DIR=$(COV_DIR) \
-	    'VL_COV_FLAGS=$(cov_flags)' 'VL_COV_RUN=$(call cov_dat,$$(1))' >$(COV_DIR)/$$u.out 2>&1 & \
-	done; wait; \
-	for u in $(COV_UNITS); do cat $(COV_DIR)/$$u.out; grep -q '^FAIL ' $(COV_DIR)/$$u.out && st=1; done; \
-	$(if $(COV_TOP_TESTS),$(call check,cov-top-build,$(cov_top_build)) \
-	  $(foreach t,$(COV_TOP_TESTS),$(call check,cov-top-$(t),$(call cov_top_run,$(t))))) \
+	printf '%s\n' $(COV_JOB_LIST) | xargs -P $(COV_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory cov-job-{} LOG_DIR=$(COV_LOG_DIR) >$(COV_DIR)/{}.out 2>&1; echo $$? >$(COV_DIR)/{}.rc'; \
+	for j in $(COV_JOB_LIST); do \
+	  cat $(COV_DIR)/$$j.out 2>/dev/null; \
+	  if [ "$$(cat $(COV_DIR)/$$j.rc 2>/dev/null)" != 0 ] || grep -q '^FAIL ' $(COV_DIR)/$$j.out || \
+	    ! grep -q '^PASS ' $(COV_DIR)/$$j.out; then echo "FAIL cov-job-$$j"; st=1; fi; \
+	done; \
 	echo $$st >$(COV_DIR)/runs.status; \
 	$(MAKE) --no-print-directory coverage-report
+
+# The unit builds go below COV_DIR, with their logs in COV_DIR/logs.
+$(addprefix cov-job-,$(COV_UNITS)): cov-job-%:
+	@$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$* test-verilator BUILD_DIR=$(COV_DIR) $(COV_ARGS_$*) \
+	  'VL_COV_FLAGS=$(cov_flags)' 'VL_COV_RUN=$(call cov_dat,$$(1))'
+
+# One build of the top-level testbench runs every test of COV_TOP_TESTS.
+cov-job-top:
+	@st=0; \
+	$(call check,cov-top-build,$(cov_top_build)) \
+	if [ $$st = 0 ]; then \
+	  $(foreach t,$(COV_TOP_TESTS),$(call check,cov-top-$(t),$(call cov_top_run,$(t)))) \
+	  :; \
+	fi; \
+	exit $$st
 
 # Merges the data of the last coverage run and reports on it.
 coverage-report:
@@ -73,4 +127,24 @@ coverage-report:
 	    print (ok ? "PASS" : "FAIL") " coverage"; exit !ok }' dv/cov/exclusions.txt $(COV_DIR)/summary.txt >$(COV_DIR)/summary.log; \
 	r=$$?; cat $(COV_DIR)/summary.log; \
 	echo "  report $(COV_DIR)/annotated, uncovered points $(COV_DIR)/uncovered.txt"; \
-	exit $$r
+	{ $(cov_declared); } >$(COV_DIR)/declared.txt; \
+	grep -a "^C '.f.dv/cov/rgl_cover_.*.t.user." $(COV_DIR)/merged.dat | tr '\001\002' '|=' >$(COV_DIR)/points.txt; \
+	awk 'FILENAME == ARGV[1] { if ($$0 !~ /^[ \t]*(\#|$$)/) { n = split($$2, r, "-"); \
+	    file[++k] = $$1; low[k] = r[1]; high[k] = r[n] } next } \
+	  FILENAME == ARGV[2] { declared[$$1] = $$2; order[++d] = $$1; next } \
+	  !/\|f=/ || !/\|l=/ || !/\|page=v_user\// || !/\|o=/ || $$NF !~ /^[0-9]+$$/ { print "unparsed: " $$0; bad = 1; next } \
+	  { f = $$0; sub(/.*\|f=/, "", f); sub(/\|.*/, "", f); l = $$0; sub(/.*\|l=/, "", l); sub(/\|.*/, "", l); \
+	    m = $$0; sub(/.*\|page=v_user\//, "", m); sub(/\|.*/, "", m); o = $$0; sub(/.*\|o=/, "", o); sub(/\|.*/, "", o); \
+	    key = m "." o; hits[key] += $$NF; where[key] = f ":" l; \
+	    for (i = 1; i <= k; i++) if (f == file[i] && l + 0 >= low[i] && l + 0 <= high[i]) excl[key] = 1 } \
+	  END { for (i = 1; i <= d; i++) { key = order[i]; \
+	      if (!(key in hits)) { printf "%-58s %10s  not in the data\n", key, "-"; bad = 1; continue } \
+	      state = hits[key] ? "" : excl[key] ? "  excluded" : "  never hit"; \
+	      if (!hits[key] && !excl[key]) missed++; if (hits[key]) hit++; \
+	      printf "%-58s %10d%s\n", key, hits[key], state } \
+	    for (key in hits) if (!(key in declared)) { print "undeclared: " key; bad = 1 } \
+	    printf "cover points hit %d of %d, %d never hit and not excluded\n", hit, d, missed; \
+	    ok = !bad && !missed && d; print (ok ? "PASS" : "FAIL") " coverage-points"; exit !ok }' \
+	  dv/cov/exclusions.txt $(COV_DIR)/declared.txt $(COV_DIR)/points.txt >$(COV_DIR)/cover.log; \
+	c=$$?; cat $(COV_DIR)/cover.log; \
+	exit $$(( r || c ))

@@ -13,3 +13,12 @@ dv/bind/rgl_rx_sequencer_checker.sv
 dv/bind/rgl_rx_unpacker_checker.sv
 dv/bind/rgl_flow_control_checker.sv
 dv/bind/rgl_regs_checker.sv
+dv/cov/rgl_cover_tx_packer.sv
+dv/cov/rgl_cover_tx_protect.sv
+dv/cov/rgl_cover_replay.sv
+dv/cov/rgl_cover_width_ctrl.sv
+dv/cov/rgl_cover_rx_fec.sv
+dv/cov/rgl_cover_rx_sequencer.sv
+dv/cov/rgl_cover_rx_unpacker.sv
+dv/cov/rgl_cover_flow_control.sv
+dv/cov/rgl_cover_regs.sv

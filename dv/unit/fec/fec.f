@@ -6,6 +6,8 @@ rtl/rgl_tx_protect.v
 rtl/rgl_rx_fec.v
 dv/bind/rgl_tx_protect_checker.sv
 dv/bind/rgl_rx_fec_checker.sv
+dv/cov/rgl_cover_tx_protect.sv
+dv/cov/rgl_cover_rx_fec.sv
 dv/unit/fec/fec_if.sv
 dv/unit/fec/fec_tb_pkg.sv
 dv/unit/fec/tb.sv
