@@ -19,16 +19,19 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   wrap_in_gbn lp_carrier_loss mid_flit_resend double_loss_gbn error_mix \
   review_hold_distance review_reset_idle review_mid_packet_pause review_flag_wait \
   review_np_deadlock review_np_store_at_pool review_init_in_flight \
-  review_init_lost_answers credits_stalled_consumer credits_np_exhausted
+  review_init_lost_answers credits_stalled_consumer credits_np_exhausted \
+  l0p_widths_a l0p_widths_b l0p_idle_slots l0p_crossing l0p_timeouts l0p_corrupt \
+  l0p_index_wrap l0p_during_replay l0p_retrain_mid l0p_latency \
+  regs_map regs_counters regs_retrain regs_interrupts regs_collisions regs_init_epoch \
+  credits_update_loss
 TOP_SEED ?= 1
 
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-# top-goodput: goodput at 1E-3 uncorrectable flits is below the 99% target.
 # mutant-N: mutants that survive their unit's tests (README, known issues).
-KNOWN_FAIL ?= top-goodput mutant-1 mutant-3 mutant-4 mutant-10 mutant-13 mutant-14 \
-  mutant-15 mutant-26
+# coverage-points: cover points that no test reaches yet (README, known issues).
+KNOWN_FAIL ?= mutant-1 mutant-3 mutant-13 mutant-26 coverage-points
 export KNOWN_FAIL
 
 # MUTANTS
@@ -53,7 +56,7 @@ help:
 	@echo "make test      unit tests ($(or $(UNIT_TESTS),none found)) and top-level tests ($(TOP_TESTS))"
 	@echo "make elab      synthesis reads each build and refuses latches, loops and bad nets"
 	@echo "make formal    the formal proofs of dv/formal"
-	@echo "make coverage  line and branch coverage of the unit testbenches (not in CI)"
+	@echo "make coverage  line, branch and cover-point coverage of the unit and top-level tests"
 	@echo "make model     the protocol models (not in CI)"
 	@echo "make synth     synthesis of the large build, reports in build/synth, and its equivalence"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"

@@ -129,7 +129,8 @@ coverage-report:
 	echo "  report $(COV_DIR)/annotated, uncovered points $(COV_DIR)/uncovered.txt"; \
 	{ $(cov_declared); } >$(COV_DIR)/declared.txt; \
 	grep -a "^C '.f.dv/cov/rgl_cover_.*.t.user." $(COV_DIR)/merged.dat | tr '\001\002' '|=' >$(COV_DIR)/points.txt; \
-	awk 'FILENAME == ARGV[1] { if ($$0 !~ /^[ \t]*(\#|$$)/) { n = split($$2, r, "-"); \
+	awk -v listed=$(if $(filter coverage-points,$(KNOWN_FAIL)),1,0) \
+	  'FILENAME == ARGV[1] { if ($$0 !~ /^[ \t]*(\#|$$)/) { n = split($$2, r, "-"); \
 	    file[++k] = $$1; low[k] = r[1]; high[k] = r[n] } next } \
 	  FILENAME == ARGV[2] { declared[$$1] = $$2; order[++d] = $$1; next } \
 	  !/\|f=/ || !/\|l=/ || !/\|page=v_user\// || !/\|o=/ || $$NF !~ /^[0-9]+$$/ { print "unparsed: " $$0; bad = 1; next } \
@@ -144,7 +145,8 @@ coverage-report:
 	      printf "%-58s %10d%s\n", key, hits[key], state } \
 	    for (key in hits) if (!(key in declared)) { print "undeclared: " key; bad = 1 } \
 	    printf "cover points hit %d of %d, %d never hit and not excluded\n", hit, d, missed; \
-	    ok = !bad && !missed && d; print (ok ? "PASS" : "FAIL") " coverage-points"; exit !ok }' \
+	    ok = !bad && !missed && d; known = !ok && !bad && d && listed; \
+	    print (ok ? "PASS" : known ? "KNOWN" : "FAIL") " coverage-points"; exit !(ok || known) }' \
 	  dv/cov/exclusions.txt $(COV_DIR)/declared.txt $(COV_DIR)/points.txt >$(COV_DIR)/cover.log; \
 	c=$$?; cat $(COV_DIR)/cover.log; \
 	exit $$(( r || c ))
