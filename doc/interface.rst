@@ -384,8 +384,9 @@ lp bits   field
 5:0       used-word count. 0 is a NOP flit, 1 to 59 a payload flit whose words
           0 to count - 1 are used, 63 an init flit. 60 to 62 are reserved.
 15:6      sequence number of a payload flit, zero otherwise
-25:16     acknowledgement, the next sequence number the sender's receiver
-          expects. Every number before it has been delivered.
+25:16     acknowledgement, the commit point of the receiver at the sending
+          end. Every number before it has been received and is delivered or
+          held.
 47:26     message, 22 bits (message bit *m* is lp bit 26 + *m*)
 ========  ====================================================================
 
@@ -889,8 +890,14 @@ Transmitter
   from the oldest unacknowledged number to the next number is stale and
   ignored.
 * Held range. A good flit's held range frees every unacknowledged flit after
-  missing up to and including highest. Numbers outside the unacknowledged span
-  are ignored.
+  missing up to and including highest. A held range whose missing number or
+  highest is outside the unacknowledged span, or whose highest is not after
+  its missing number, is ignored. A held range whose missing number is the
+  oldest unacknowledged flit also queues a selective resend of that flit,
+  as a selective nak would, unless the flit is already queued or in the side
+  store. The receiver names a flit as missing only while it lacks it, so this
+  repairs a lost nak, and once the resend has copied the flit to the side
+  store later held ranges do not resend it again.
 * Selective nak. It queues a resend of the flit named, in a queue of 16. A
   nak that names a number that is not unacknowledged is counted
   (``NAK_IGNORED``) and ignored. A nak that finds the queue full is dropped,
@@ -916,24 +923,29 @@ Transmitter
 Receiver
 ~~~~~~~~
 
-The receiver compares each good payload flit's sequence number *s* with its
-release pointer *r*, the next number to deliver, which is also the
-acknowledgement it sends. Let d = (s - r) mod 1024. The link payload of every
-good flit is used at once, whatever happens to its payload.
+The receiver keeps two pointers. The release pointer *r* is the next number
+to deliver. The commit point *c* is the first number from *r* on that the
+receiver has not received: every number from *r* to *c* - 1 is held, and *c*
+is not. The acknowledgement the receiver sends is *c*, so it runs ahead of
+*r* while held flits wait for release. A held flit is committed and is never
+dropped, so acknowledging it before delivery is safe. The link payload of
+every good flit is used at once, whatever happens to its payload. For each
+good payload flit with sequence number *s*, let d = (s - r) mod 1024.
 
+* A flit with (s - c) mod 1024 from 512 to 1023 (older than the commit point,
+  within half the sequence space), one that its slot already holds, or the
+  one being read for release in that cycle, is a duplicate. It is dropped
+  and counted. This test comes first, then the distance test below, and only
+  then is the slot looked at.
 * A flit with d = 0 is delivered on arrival when nothing is held and no
   release is pending. Otherwise it is written to its slot and released in
   turn.
-* A flit with d from 512 to 1023 (older, within half the sequence space), one
-  that its slot already holds, or the one being read for release in that
-  cycle, is a duplicate. It is dropped and counted. This test comes first,
-  then the distance test below, and only then is the slot looked at.
-* A flit with d from 1 to 511 is newer, so a gap is open. It is dropped if d
-  is not less than the number of hold slots. Otherwise it is held if it fills
-  a hole below the highest number already held, or if the free-slot count is
-  at least ``HOLD_ROOM``, and it is dropped if neither holds. When a flit is
-  held, a selective nak goes out for each missing number between r and s that
-  has not been naked.
+* Any other flit is newer, so a gap is open. It is dropped if d is not less
+  than the number of hold slots. Otherwise it is held if it fills a hole
+  below the highest number already held, or if the free-slot count is at
+  least ``HOLD_ROOM``, and it is dropped if neither holds. When a flit is
+  held, a selective nak goes out for each missing number between r and s
+  that has not been naked.
 * When a flit is dropped and no go-back-N nak is outstanding, a go-back-N nak
   names the number after the highest number held, or r when nothing is held.
   This is the first flit dropped unless flits between were lost as well. The
@@ -941,24 +953,44 @@ good flit is used at once, whatever happens to its payload.
 * A bad flit raises a nak for r, since its own sequence number cannot be
   trusted.
 
+The duplicate test is measured from *c* because the sender's span is
+measured from the acknowledgement, which never passes *c*. Every new flit
+the sender can send is therefore less than 512 numbers after *c*, and every
+flit it can resend that the receiver already has is less than 512 numbers
+before *c*. Measured from *r*, which can trail *c* by up to the number of
+hold slots, the test would take a new flit for an old one.
+
+The acknowledgement follows *c* through the receiver's register updates. It
+reaches *c* within one cycle while at most one number between *r* and the
+highest held number is missing, and otherwise advances by at least one
+number a cycle while the number it names is held.
+
 The distance rule keeps the flit one hold-buffer size after a still-missing
-one out of the missing flit's slot. While any slot is valid or a release is pending,
-every good arrival goes to its slot, and flits are released from the slots in
+one out of the missing flit's slot. While any slot is valid or a release is
+pending, every good arrival goes to its slot, and flits are released from the slots in
 sequence order, matching the stored number, at up to one per cycle. There is
-one delivery point, so a flit is never delivered twice.
+one delivery point, so a flit is never delivered twice. On a saturated link
+the release backlog after a replay settles near one round trip and stays
+there, and because the acknowledgement runs ahead of it the sender's rows are
+freed as fast as flits arrive.
 
 A nak for a number is sent once. One retry timer restarts whenever the
 release pointer moves, and when it reaches ``NAK_RETRY`` cycles every
 missing number is naked again and a go-back-N nak is allowed again, so a nak
 for a flit whose resend is already in flight does not cause a second resend.
-While a gap is open and r + 1 is held, a held-range message (missing r,
-highest the last of the run of held numbers after r) goes out with nak
-priority every ``HELD_REPEAT`` cycles. It is not sent while a released flit is
-still on its way from the hold buffer to the unpacker.
-Its missing number therefore always equals the acknowledgement in the same
-flit.
-It is absolute, so a lost one is repaired by the next. A held flit is never
-dropped after a held range has acknowledged it.
+
+While *c* is missing and *c* + 1 is held, a held-range message goes out with
+nak priority every ``HELD_REPEAT`` cycles. It names *c* as missing and, as
+highest, a number of the run of held numbers after *c*: the last of the run
+within one cycle while *c* is the only number missing below the highest held
+number, and otherwise one that follows the run by at least one number a
+cycle. While a second gap is
+open above that run, held ranges alternate between that one and one that
+names the highest missing number and the highest held number. The missing
+number of the first kind equals the acknowledgement in the same flit unless
+*c* moved between the message's choice and its flit, in which case the
+sender ignores it. A held range is absolute, so a lost one is repaired by the
+next. A held flit is never dropped after a held range has acknowledged it.
 
 
 L0p
@@ -995,8 +1027,9 @@ op         name          meaning                                      fields
   makes the block follow the partner's change, and the abandon remains the
   outcome.
 * A locally rejected request (the width in force, code 3 on the small build,
-  a request while one is in progress or while the link is not active) is
-  counted in ``L0P_REJECTED`` and sets the last outcome to rejected.
+  a request while one is in progress, while the link is not active or while
+  ``phy_ready`` is low) is counted in ``L0P_REJECTED`` and sets the last
+  outcome to rejected.
 * Crossing requests (each end receives the other's request while its own is
   waiting for an answer) resolve to the higher width, unless only the lower
   request carries the priority flag. With both flags set the higher width
@@ -1026,10 +1059,16 @@ op         name          meaning                                      fields
 * A fall of ``phy_link_up``, or any other exit from active while ``phy_ready``
   stays high, keeps the framing. A request or wake in progress is abandoned.
   A switch already announced is made at its index if its echo arrives first,
-  counted done if it was the block's own request, and otherwise abandoned at
-  the index. Echoes are acted on in every link state, announcements only
-  while active. The two directions may then differ until the next change,
-  and a request for the partner's own width is acked.
+  and otherwise abandoned at the index. Echoes are acted on in every link
+  state, announcements only while active. The two directions may then differ
+  until the next change, and a request for the partner's own width is acked.
+* Outcomes are counted only by the end whose request the change is (the
+  winner of crossing requests). That end counts a completed change in
+  ``L0P_DONE`` and an abandoned one in ``L0P_ABANDONED``, for every cause of
+  the abandon (no answer, a link exit, or retraining), and sets its last
+  outcome and ``INT_STATUS`` bit 5 or 6 to match. The partner that acked or
+  lost the crossing follows the change but counts neither its completion nor
+  its abandon, and its last outcome is left as it was.
 
 
 Timers
@@ -1208,8 +1247,8 @@ bit  name        set when
 2    BAD_FLIT    a received flit is bad
 3    REPLAY      the replay timer expires
 4    RETRAIN     retraining is requested by the replay limit or by software
-5    L0P_DONE    an L0p change completes
-6    L0P_FAIL    an L0p request is rejected or abandoned
+5    L0P_DONE    an L0p change that this end requested completes
+6    L0P_FAIL    an L0p request of this end is rejected or abandoned
 7    PROTOCOL    a protocol error is counted
 ===  ==========  ===========================================================
 
@@ -1237,9 +1276,9 @@ index  offset   name                counts
 12     0x130    TIMER_EXPIRIES      replay timer expiries
 13     0x134    RETRAINS            retrain requests from the replay limit or from
                                     software (not the request after reset)
-14     0x138    L0P_DONE            L0p changes completed
+14     0x138    L0P_DONE            own L0p requests completed
 15     0x13C    L0P_REJECTED        L0p requests rejected, locally or by the partner
-16     0x140    L0P_ABANDONED       L0p requests abandoned
+16     0x140    L0P_ABANDONED       own L0p requests abandoned
 17     0x144    PROTOCOL_ERRORS     protocol errors (reserved message kind,
                                     bad prefix)
 18     0x148    LINK_DOWNS          times the link left active

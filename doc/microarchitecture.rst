@@ -114,6 +114,14 @@ words, the used-word count and the CRC and parity terms of the payload region
 slot's first share. Each slot does one access, and a slot's access is always
 later than the previous slot's, so one single-port row suffices.
 
+Selective resends wait in a 16-entry queue. A received selective nak adds
+its number, and so does a received held range whose missing number is the
+oldest unacknowledged flit, when that flit is in neither the queue nor a side
+entry. The queue entries and side entries are compared in parallel, so the
+held range costs no row lookup. A resend decided from the queue copies its
+row to a free side entry in T3, and from then on held ranges naming that
+flit find it there.
+
 In T3 the replay unit presents ``rp_out_valid`` and ``rp_out_share`` for the
 share, ``rp_out_resend`` (words, count, CRC and parity terms come from the
 row read), ``rp_out_payload`` (the flit is sequenced) and ``rp_out_seq``. The
@@ -165,7 +173,37 @@ The sequencer drives the unpacker input in R2: normally the arriving flit
 straight from the FEC unit, or a flit released from the hold buffer, which
 then takes the place of the arrival (the arrival is held). In R4 it drives
 ``sq_upk_deliver`` for the flit it gave the unpacker two cycles earlier. Only
-delivered flits move the unpacker's carry. ``sq_ack`` is the release pointer.
+delivered flits move the unpacker's carry.
+
+``sq_ack`` is the commit point, a register (``commit_reg``) that names the
+first number after the release pointer that is not held. The sequencer keeps
+three registers for it and for the held ranges, all updated in R4 from the
+registered slot state:
+
+* ``commit_reg`` jumps to one past the highest held number when the
+  valid-slot count equals the distance from the release pointer to that
+  number (nothing missing). Otherwise, while its own number is held, it
+  moves to one past ``run_reg``, or by one when the run is empty. It also
+  moves by one when an arrival is delivered on arrival.
+* ``run_reg`` is the last of the run of held numbers after ``commit_reg``. It
+  jumps to the highest held number when the count shows that only
+  ``commit_reg`` is missing, and otherwise walks one number a cycle by
+  looking up the slot after it.
+* ``top_gap_reg`` is the highest missing number below the highest held one.
+  It is set by a hold that lands more than one number above the highest held
+  number and cleared by the hold that fills it.
+
+A walk alone would trail a steady arrival stream for good once a second gap
+has closed, so the count jumps are what keep the acknowledgement within a
+cycle of the arrivals in the usual case of one gap. Held ranges name either
+``commit_reg`` and ``run_reg``, or ``top_gap_reg`` and the highest held
+number, and alternate between the two while both exist.
+
+The duplicate test compares the arrival with ``commit_reg``, and the hold
+distance test with the release pointer. The valid-slot count is updated by
+selecting between its two next values (with and without the hold) by the
+hold decision, so that no adder follows the decision on the path from the
+received link payload.
 
 The unpacker returns credits per pool as ``up_ret_hdr`` (packets) and
 ``up_ret_data`` (body words) once a packet's last word has left ``m_rx``. Flow

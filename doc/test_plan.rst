@@ -14,7 +14,10 @@ Tests
 -----
 
 Top-level tests run two large instances through the channel model
-(``make top-NAME``). Unit tests run one unit or a small group
+(``make top-NAME``), and the same tests run on two small instances
+(``make small-NAME``). The testbench follows every width change, so a flit
+of several beats is assembled, placed and timed by the reference model as
+the interface specification gives it. Unit tests run one unit or a small group
 (``make unit-NAME``). A status of planned means that the test is not written
 yet, and known means that it runs and fails for a listed known issue.
 
@@ -44,6 +47,58 @@ yet, and known means that it runs and fails for a listed known issue.
    * - apb_after_reset
      - ``PREADY`` low in reset, an access in the first cycle after reset,
        reset values, strobes, unmapped accesses, a counter cleared as it counts
+     - passes
+   * - regs_map
+     - every register of the map against the register model: reset values,
+       RW registers under each strobe pattern with unused bits reading 0,
+       writes to read-only registers, ``INT_STATUS`` write-one-to-clear, the
+       ``CONTROL`` and ``L0P_REQUEST`` pulse bits (no action without their
+       byte lane), ``PSLVERR`` with read data 0 and no effect at every
+       unmapped word below 0x150 and at random higher addresses, and a reset
+       of A with a write in its first cycle after reset, every counter and
+       ``INT_STATUS`` reading 0 before the link is up and an L0p request
+       rejected while the link is not active
+     - passes
+   * - regs_counters
+     - one counter window over correctable errors, uncorrectable flits with
+       and without hold room (selective and go-back-N naks), an
+       acknowledgement blackout with a short replay timer, and NOPs
+       rewritten with a reserved message kind or used-word count. Every
+       counter and ``INT_STATUS`` of both ends compared with the reference
+       model's count of the event (bad, corrected, held, duplicate and
+       delivered flits, naks, link downs) or the register model's event
+       tracker (resends by kind, ignored naks, timer expiries, retrain
+       requests, L0p outcomes, protocol errors, NOPs)
+     - passes
+   * - regs_retrain
+     - a software retrain request (none when its byte lane is not written),
+       the replay limit reached in an acknowledgement blackout and a fall of
+       ``phy_link_up``, with ``TIMER_EXPIRIES``, ``RETRAINS``,
+       ``LINK_DOWNS``, the resend counters and ``INT_STATUS`` compared in
+       one window
+     - passes
+   * - regs_interrupts
+     - each interrupt bit reachable at full width (bad flit, protocol
+       error, L0p reject, retrain, replay, link down, link up) set while
+       masked, ``irq`` raised when enabled, kept by writes of other bits and
+       of an unstrobed lane, cleared by writing 1. ``irq`` equals
+       ``|(INT_STATUS & INT_ENABLE)`` at every read and is low while
+       ``INT_ENABLE`` is 0
+     - passes
+   * - regs_collisions
+     - ``BAD`` cleared by a write in the exact cycle it counts a bad flit
+       (reads 1) and one cycle later (reads 0), ``INT_STATUS`` bit 2 written
+       1 in the exact cycle a bad flit sets it (stays set) and one cycle
+       later (cleared); the cycles are measured first from ``irq`` and from
+       reads in every cycle
+     - passes
+   * - regs_init_epoch
+     - the two link-init counterexamples of the protocol model at the top
+       level: a short ``INIT_TIMEOUT`` written just after reset and a
+       100-cycle channel leave init flits with heard set and non-init flits
+       answering an earlier epoch in the channel. No end may go active
+       except on a good answer to its current epoch, epochs start at 0 and
+       change at every link down, and the link then carries traffic
      - passes
    * - tb_selftest, channel_selftest
      - the testbench's CRC and FEC codec against check values, the channel's
@@ -79,6 +134,14 @@ yet, and known means that it runs and fails for a listed known issue.
      - a stalled consumer with the ring full, non-posted credits exhausted
        while the other classes flow
      - passes
+   * - credits_update_loss
+     - credit updates lost to errors: 90% of the flits that carry them made
+       uncorrectable under saturating traffic (traffic continues), then every
+       update of the posted and shared pools (the posted flag falls and stays
+       clear, no posted packet is accepted, the other classes flow), then
+       none (flags and traffic recover). Every charge is checked against the
+       limits the sender received
+     - passes
    * - unit-packer
      - compaction, queue and placement against an independent model, every
        width, both builds
@@ -101,14 +164,59 @@ yet, and known means that it runs and fails for a listed known issue.
    * - unit-regs
      - every register, counters, interrupts, first cycle after reset
      - passes
-   * - l0p_top
-     - L0p changes under saturating traffic at the top level, with at most
-       two idle slots per x16 to x8 and back change, and exact latency at
-       every width
-     - planned
+   * - l0p_widths_a, l0p_widths_b
+     - saturating traffic while the link changes among x16, x8, x4 and x2,
+       all twelve changes between them, requested by each end in turn. The
+       model follows each transmitter's width from its announcements and the
+       echoes it receives, checks the placement rule and latency at every
+       width, the lanes reported idle, and that a wider width starts only on
+       lanes that report ready at both ends.
+     - passes
+   * - l0p_idle_slots
+     - idle flit slots (NOP flits and missing beats on ``phy_tx``) per x16 to
+       x8 and back change under saturating traffic, printed as a result line
+       against the limit of two and a baseline window without a change
+     - passes
+   * - l0p_crossing
+     - requests from both ends in the same cycle with no priority flag, with
+       the flag on the lower width only, on both and on the higher only. Both
+       ends reach the winning width, the winner counts done and the other
+       rejected.
+     - passes
+   * - l0p_timeouts
+     - the partner's answer delay measured, then ``L0P_ACK_LIMIT`` one cycle
+       short of it (no answer, the requester abandons) and equal to it. The
+       abandon in exactly ``L0P_ABANDON_LIMIT`` cycles after the request is
+       sent, seen on ``irq`` one cycle later, with every request lost.
+     - passes
+   * - l0p_corrupt
+     - the first announcement of each direction lost (a new index is
+       announced and the change completes), then an echo lost (the ends
+       disagree, retraining restores full width, replay recovers every
+       packet and a later change succeeds)
+     - passes
+   * - l0p_index_wrap
+     - a change whose announced flit index wraps past 1023
+     - passes
+   * - l0p_during_replay
+     - flits of both directions lost shortly before the switch index, so
+       that selective resends and held flits cross a shrink and a growth
+     - passes
+   * - l0p_retrain_mid
+     - software retraining after the announcement of a shrink and during
+       the wake of a growth. The change is counted abandoned, both ends
+       return to full width and a later change succeeds.
+     - passes
+   * - l0p_latency
+     - light traffic at x16, x8, x4 and x2 in turn, at least 40 prefixes at
+       the exact Tx latency and 40 flits at the exact Rx latency per width
+       and direction
+     - passes
    * - small_build
-     - the tests above on the small build at x4
-     - planned
+     - every top-level test on the small build (``make small-NAME``, the
+       testbench built for four lanes), with flits of four beats at x4, Tx
+       latency 7 and Rx latency 9 from the first beat
+     - known
 
 Runs
 ----
@@ -134,39 +242,61 @@ Cover points
    * - group
      - points
    * - packets
-     - each class with dedicated and shared pools, body lengths 1, 2, 7, 8,
-       59 and 256 words, a packet spanning three flits
+     - every class accepted on ``s_tx``, posted and completion from the
+       dedicated and from the shared pools, bodies of 1, 2, 7, 8, 59 and 256
+       words (``rgl_cover_tx_packer``)
    * - segments
-     - each count of valid segments, a start at a non-zero offset, an end and
-       a start in one segment, a beat stopping partway through a packet, a
-       client pause inside a packet
+     - an ``m_rx`` beat with every segment valid and with one, a start at a
+       non-zero offset, a beat stopping partway through a packet,
+       ``m_rx_valid`` held without ``m_rx_ready``, an abort
+       (``rgl_cover_rx_unpacker``)
    * - flits
-     - used-word counts 1, 58 and 59, NOP, init, a flit closed inside a
-       packet, padding at a reduced width
+     - used-word counts 0 (NOP), 1, 58 and 59, a flit closed inside a packet,
+       a short share at a reduced width, an ``s_tx`` beat waiting, the rest of
+       a packet dropped after a link reset (``rgl_cover_tx_packer``)
    * - FEC and CRC
-     - 0, 1, 2 and 3 corrected bytes, a correction in the link payload, in the
-       CRC bytes and in the parity bytes, each uncorrectable pattern, a CRC
-       failure after correction
+     - a flit passing the CRC with 0, 1, 2 and 3 corrected bytes, a correction
+       in the link payload, in the CRC bytes and in the parity bytes, a bad
+       flit, each uncorrectable pattern (S0 with no symbol located, S1 alone),
+       a CRC failure with and without a correction, a reserved used-word count
+       (``rgl_cover_rx_fec``)
    * - sequencer
-     - expected, duplicate, held, dropped by distance, dropped for room, bad
-       flit, sequence wrap, release while arrivals continue
+     - expected flit delivered, duplicate dropped, held, dropped by distance,
+       dropped for room, bad flit, delivery across the sequence wrap, a release
+       in the cycle a good flit arrives, selective and go-back-N naks and held
+       ranges sent, the second held range, a nak repeated after the retry
+       interval (``rgl_cover_rx_sequencer``)
    * - replay
-     - selective resend, go-back-N, side store full, timer expiry, replay
-       limit reached, nak ignored, resend skipped after an acknowledgement
+     - selective resend, resend from the side store, go-back-N resend, side
+       store full, selective queue full, window full, selective and go-back-N
+       naks and held ranges received, nak ignored, a resend queued by a held
+       range, timer expiry, retrain request at the replay limit, go-back-N
+       after retraining, a new flit numbered 1023, a go-back-N step across the
+       wrap (``rgl_cover_replay``)
    * - messages
-     - each message kind and L0p op sent and received, a held range repeat,
-       a nak repeat after the retry interval
+     - sent in the link payload: selective and go-back-N nak, held range, each
+       L0p operation (request, ack, reject, announce, echo, wake-ready), credit
+       update, init, and a resent flit and a payload flit numbered 1023
+       (``rgl_cover_tx_protect``)
    * - credits
-     - flags from dedicated and from shared pools, a flag held while a beat
-       waits, a charge and an update in one cycle, ``m_rx_np_done`` with a
-       last word in one cycle
+     - the flag of each class falling while the link stays active, posted and
+       completion flags from the shared pools, a flag kept while a presented
+       beat waits (``rgl_cover_flow_control``), the receive ring half full and
+       within two beats of worst-case charge per pool of full
+       (``rgl_cover_rx_unpacker``)
    * - link state
-     - each transition, an init flit ignored while active, the init
-       time-out, a fall of ``phy_link_up``, a reset of one end
+     - the retrain request after reset, down to init, active on a good init
+       flit and on a non-init flit, an init flit ignored while active, link
+       loss in init and in active, the init time-out, a partner reset seen as
+       an init flit (``rgl_cover_flow_control``)
    * - registers
-     - every register read and written, a bit cleared in the cycle its event
-       sets it, a counter cleared in the cycle it counts, an unmapped access,
-       partial strobes
+     - reads and writes, a write with partial strobes, ``PSLVERR`` on a read
+       and on a write, the interrupt raised and cleared, an ``INT_STATUS`` bit
+       written 1 in the cycle its event sets it, a counter cleared in the cycle
+       it counts, the ``CONTROL`` retrain pulse, a software L0p request
+       (``rgl_cover_regs``)
    * - widths
-     - every width of each build, crossing L0p requests with each priority
-       case, a reject, an abandon
+     - a switch to each width and back to full, done (shrink and growth),
+       rejected and abandoned outcomes, crossing requests with equal priority,
+       with the priority flag deciding and for one width, a new announcement
+       after a missed echo, a late ack (``rgl_cover_width_ctrl``)
