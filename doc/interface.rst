@@ -1351,14 +1351,14 @@ must accept either order.
        being answered
      - ignored and counted as rejected
    * - software L0p request for the width in force, for width code 3 on the
-       small build, or while the link is not active
+       small build, while the link is not active or while ``phy_ready`` is low
      - ignored and counted as rejected
    * - crossing L0p requests
      - the higher width, unless only the lower carries priority, and both
        ends reach the same result
    * - retraining during an L0p change
-     - the change is cancelled and counted as abandoned, and the width
-       returns to full
+     - the change is cancelled and counted as abandoned by the requesting
+       end only, and the width returns to full
    * - a good non-init flit in the cycle the init time-out expires
      - the flit wins and the link stays active
    * - good init flit while active, before any good non-init flit
