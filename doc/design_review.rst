@@ -206,3 +206,37 @@ of the design. A test marked planned is not written yet.
      - review_init_in_flight, review_init_lost_answers, the two-end control
        tests init_long_delay and init_lost_heard, and the protocol model's
        epoch check (``make model``, counterexample-epoch)
+
+Changes after the review
+------------------------
+
+The goodput target exposed a fault in the plan itself, and its fix changes
+the acknowledgement rule. The fix was checked with the protocol models and
+the top-level tests; it has not had a review of its own by readers outside
+the design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 30 14
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - After a gap closes, held flits leave at one per cycle while new flits
+       arrive at one per cycle, so the release backlog stays near a round
+       trip. The cumulative acknowledgement follows the release pointer and
+       held ranges stop with the gap, so the sender's rows fill and new data
+       stops. Goodput at 1E-3 uncorrectable flits was 0.85 of the error-free
+       figure.
+     - serious (target missed)
+     - The acknowledgement names the receiver's commit point, the first
+       number after the release pointer that is not held. The duplicate test
+       is measured from it. Held ranges name the commit point, alternate with
+       a second range while two gaps are open, and a held range that names
+       the oldest unacknowledged flit queues its resend, which repairs a lost
+       nak.
+     - goodput, the protocol model's data and commit-distance checks
+       (``make model``), the sequencer checker's commit assertions
