@@ -21,7 +21,11 @@ rtl/rgl_rx_fec.v
 rtl/rgl_hold_buffer.v
 rtl/rgl_rx_sequencer.v
 rtl/rgl_rx_parse.v
+rtl/rgl_rx_compact.v
+rtl/rgl_rx_ring_take.v
 rtl/rgl_rx_ring.v
+rtl/rgl_rx_credit.v
+rtl/rgl_rx_slot_scan.v
 rtl/rgl_rx_format.v
 rtl/rgl_rx_unpacker.v
 rtl/rgl_flow_control.v

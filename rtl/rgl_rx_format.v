@@ -40,8 +40,8 @@ module rgl_rx_format #(
     output reg  [   (LANES/2)*`RGL_LEN_W-1:0] m_rx_length,
     output reg  [              (LANES/2)-1:0] m_rx_abort,
     // credit release
-    output reg  [           `RGL_POOLS*4-1:0] ret_hdr,
-    output reg  [          `RGL_POOLS*12-1:0] ret_data
+    output wire [           `RGL_POOLS*4-1:0] ret_hdr,
+    output wire [          `RGL_POOLS*12-1:0] ret_data
 );
 
   localparam SEGMENTS = LANES / 2;
@@ -49,7 +49,6 @@ module rgl_rx_format #(
   localparam WORDS = `RGL_PAY_WORDS;
   localparam LEVELS = $clog2(NSRC);
 
-  localparam TAG_BODY = 2'd0;
   localparam TAG_LAST = 2'd1;
   localparam TAG_PREFIX = 2'd2;
   localparam TAG_LAST_SHORT = 2'd3;
@@ -59,11 +58,20 @@ module rgl_rx_format #(
   integer                     lvl;
 
   // SOURCE SELECT: rest of a bypass flit, then the ring, then the arriving flit
+  // Each entry gets its own select of the source that holds a live word, so
+  // the two source flags drive one gate per entry and not every data bit.
   reg                         hold_valid_reg;
   reg     [`RGL_PAY_BITS-1:0] hold_words_reg;
   reg     [        WORDS-1:0] hold_skip_reg;  // taken or padding
   reg     [      2*WORDS-1:0] hold_tag_reg;
+  reg     [        WORDS-1:0] hold_add_reg;
+  reg     [        WORDS-1:0] hold_round_reg;
   wire                        bypass = !hold_valid_reg && ring_empty;
+  wire                        from_ring = !hold_valid_reg && !ring_empty;
+  reg     [         NSRC-1:0] hold_live;
+  reg     [         NSRC-1:0] byp_live;
+  reg     [         NSRC-1:0] ring_live;
+  reg     [         NSRC-1:0] ent_live;  // present and not skipped
   reg     [      NSRC*32-1:0] ent_word;
   reg     [         NSRC-1:0] ent_present;
   reg     [         NSRC-1:0] ent_skip;
@@ -71,161 +79,119 @@ module rgl_rx_format #(
   reg     [         NSRC-1:0] ent_body;
   reg     [         NSRC-1:0] ent_last;
   reg     [              1:0] ent_tag;
+  reg     [         NSRC-1:0] scan_add;  // takes a slot
+  reg     [         NSRC-1:0] scan_round;  // rounds up to a segment after the slot
 
   always @* begin
     for (i = 0; i < NSRC; i = i + 1) begin
-      if (hold_valid_reg) begin
-        if (i < WORDS) begin
-          ent_word[32*i+:32] = hold_words_reg[32*i+:32];
-          ent_present[i] = 1'b1;
-          ent_skip[i] = hold_skip_reg[i];
-          ent_tag = hold_tag_reg[2*i+:2];
-        end else begin
-          ent_word[32*i+:32] = 32'd0;
-          ent_present[i] = 1'b0;
-          ent_skip[i] = 1'b1;
-          ent_tag = TAG_BODY;
-        end
-      end else if (bypass) begin
-        if (i < WORDS) begin
-          ent_word[32*i+:32] = byp_words[32*i+:32];
-          ent_present[i] = byp_valid;
-          ent_skip[i] = byp_skip[i];
-          ent_tag = byp_tag[2*i+:2];
-        end else begin
-          ent_word[32*i+:32] = 32'd0;
-          ent_present[i] = 1'b0;
-          ent_skip[i] = 1'b1;
-          ent_tag = TAG_BODY;
-        end
+      ring_live[i] = from_ring && src_present[i];
+      if (i < WORDS) begin
+        hold_live[i] = hold_valid_reg && !hold_skip_reg[i%WORDS];
+        byp_live[i] = bypass && byp_valid && !byp_skip[i%WORDS];
+        ent_word[32*i+:32] = ({32{hold_live[i]}} & hold_words_reg[32*(i%WORDS)+:32]) |
+            ({32{byp_live[i]}} & byp_words[32*(i%WORDS)+:32]) |
+            ({32{ring_live[i]}} & src_words[32*i+:32]);
+        ent_tag = ({2{hold_live[i]}} & hold_tag_reg[2*(i%WORDS)+:2]) |
+            ({2{byp_live[i]}} & byp_tag[2*(i%WORDS)+:2]) | ({2{ring_live[i]}} & src_tag[2*i+:2]);
+        scan_add[i] = (hold_live[i] && hold_add_reg[i%WORDS]) ||
+            (byp_live[i] && byp_add[i%WORDS]) || (ring_live[i] && src_add[i]);
+        scan_round[i] = (hold_live[i] && hold_round_reg[i%WORDS]) ||
+            (byp_live[i] && byp_round[i%WORDS]) || (ring_live[i] && src_round[i]);
+        ent_present[i] = hold_valid_reg || (bypass && byp_valid) || ring_live[i];
+        ent_skip[i] = (hold_valid_reg && hold_skip_reg[i%WORDS]) || (bypass && byp_skip[i%WORDS]);
       end else begin
-        ent_word[32*i+:32] = src_words[32*i+:32];
-        ent_present[i] = src_present[i];
-        ent_skip[i] = 1'b0;
-        ent_tag = src_tag[2*i+:2];
+        hold_live[i] = 1'b0;
+        byp_live[i] = 1'b0;
+        ent_word[32*i+:32] = {32{ring_live[i]}} & src_words[32*i+:32];
+        ent_tag = {2{ring_live[i]}} & src_tag[2*i+:2];
+        scan_add[i] = ring_live[i] && src_add[i];
+        scan_round[i] = ring_live[i] && src_round[i];
+        ent_present[i] = ring_live[i];
+        ent_skip[i] = !from_ring;
       end
-      ent_prefix[i] = !ent_skip[i] && (ent_tag == TAG_PREFIX);
-      ent_body[i]   = !ent_skip[i] && (ent_tag != TAG_PREFIX);
+      ent_live[i]   = hold_live[i] || byp_live[i] || ring_live[i];
+      ent_prefix[i] = ent_live[i] && (ent_tag == TAG_PREFIX);
+      ent_body[i]   = ent_live[i] && (ent_tag != TAG_PREFIX);
       ent_last[i]   = ent_body[i] && (ent_tag == TAG_LAST || ent_tag == TAG_LAST_SHORT);
     end
   end
 
-  // SCAN INPUTS, from flags registered with each source
-  reg [WORDS-1:0] hold_add_reg;
-  reg [WORDS-1:0] hold_round_reg;
-  reg [ NSRC-1:0] scan_add;  // takes a slot
-  reg [ NSRC-1:0] scan_round;  // rounds up to a segment after the slot
+  // SLOT SCAN of the chosen source
+  wire [       NSRC*8-1:0] ent_wrd;
+  wire [NSRC*SEGMENTS-1:0] ent_seg;
+  wire [       NSRC*8-1:0] aft_wrd;
+  wire [NSRC*SEGMENTS-1:0] aft_seg;
+  wire [         NSRC-1:0] pos_in;
+  // read by the scan's own fit run only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         NSRC-1:0] apos_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         NSRC-1:0] fit_run;
+
+  rgl_rx_slot_scan #(
+      .SEGMENTS(SEGMENTS),
+      .NSRC    (NSRC)
+  ) u_scan (
+      .scan_add   (scan_add),
+      .scan_round (scan_round),
+      .ent_present(ent_present),
+      .ent_live   (ent_live),
+      .ent_prefix (ent_prefix),
+      .ent_body   (ent_body),
+      .ent_wrd    (ent_wrd),
+      .ent_seg    (ent_seg),
+      .aft_wrd    (aft_wrd),
+      .aft_seg    (aft_seg),
+      .pos_in     (pos_in),
+      .apos_in    (apos_in),
+      .fit_run    (fit_run)
+  );
+
+  // SLOT SCAN of the ring window alone
+  // The ring's next state needs only the take, and the take is non-zero only
+  // when the ring is the source, so a second scan of the window alone keeps
+  // the source select off the ring's loop. Only its beat edge is read.
+  reg  [         NSRC-1:0] ring_add;
+  reg  [         NSRC-1:0] ring_round;
+  reg  [         NSRC-1:0] ring_prefix;
+  reg  [         NSRC-1:0] ring_body;
+  wire [         NSRC-1:0] ring_pos_in;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       NSRC*8-1:0] ring_ent_wrd;
+  wire [NSRC*SEGMENTS-1:0] ring_ent_seg;
+  wire [       NSRC*8-1:0] ring_aft_wrd;
+  wire [NSRC*SEGMENTS-1:0] ring_aft_seg;
+  wire [         NSRC-1:0] ring_apos_in;
+  wire [         NSRC-1:0] ring_fit_run;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
     for (i = 0; i < NSRC; i = i + 1) begin
-      if (i >= WORDS && (hold_valid_reg || bypass)) begin
-        scan_add[i]   = 1'b0;
-        scan_round[i] = 1'b0;
-      end else if (hold_valid_reg) begin
-        scan_add[i]   = hold_add_reg[i%WORDS];
-        scan_round[i] = hold_round_reg[i%WORDS];
-      end else if (bypass) begin
-        scan_add[i]   = byp_add[i%WORDS];
-        scan_round[i] = byp_round[i%WORDS];
-      end else begin
-        scan_add[i]   = src_present[i] && src_add[i];
-        scan_round[i] = src_round[i];
-      end
+      ring_add[i] = src_present[i] && src_add[i];
+      ring_round[i] = src_present[i] && src_round[i];
+      ring_prefix[i] = src_present[i] && (src_tag[2*i+:2] == TAG_PREFIX);
+      ring_body[i] = src_present[i] && (src_tag[2*i+:2] != TAG_PREFIX);
     end
   end
 
-  // POSITION SCAN
-  // An entry takes its slot, then a round entry rounds the position up to a
-  // segment. The word within the segment (one-hot) is a count mod 8 that round
-  // entries clear, a segmented prefix sum. An entry moves on a segment when it
-  // wraps that count or rounds up from a non-zero word, and the segment index
-  // (thermometer, saturated at the beat) sums those moves. Both scans combine
-  // small codes with a gate or two per level, where adds of positions would
-  // need a carry chain per level.
-  reg [NSRC-1:0] wrd_clear[0:LEVELS];
-  reg [NSRC*8-1:0] wrd_hot[0:LEVELS];
-  reg [NSRC-1:0] seg_move;
-  reg [NSRC*SEGMENTS-1:0] seg_therm[0:LEVELS];
-  reg [NSRC*8-1:0] ent_wrd;  // word within the segment, before the entry
-  reg [NSRC*SEGMENTS-1:0] ent_seg;  // segments passed, before the entry
-  reg [NSRC*8-1:0] aft_wrd;  // after the entry
-  reg [NSRC*SEGMENTS-1:0] aft_seg;
-  reg [NSRC-1:0] pos_in;  // inside the beat
-  reg [NSRC-1:0] apos_in;
-  reg [7:0] hot_left;
-  reg [7:0] hot_right;
-  reg [7:0] hot_sum;
-  reg [SEGMENTS-1:0] therm_left;
-  reg [SEGMENTS-1:0] therm_right;
-  reg [SEGMENTS-1:0] therm_sum;
-  integer m;
-  integer n;
-
-  always @* begin
-    hot_left = 8'd0;
-    hot_right = 8'd0;
-    hot_sum = 8'd0;
-    therm_left = {SEGMENTS{1'b0}};
-    therm_right = {SEGMENTS{1'b0}};
-    therm_sum = {SEGMENTS{1'b0}};
-    for (i = 0; i < NSRC; i = i + 1) begin
-      wrd_clear[0][i] = scan_round[i];
-      wrd_hot[0][8*i+:8] = (!scan_round[i] && scan_add[i]) ? 8'b0000_0010 : 8'b0000_0001;
-    end
-    for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
-      for (i = 0; i < NSRC; i = i + 1) begin
-        if (i >= (1 << lvl) && !wrd_clear[lvl][i]) begin
-          hot_left  = wrd_hot[lvl][8*(i-(1<<lvl))+:8];
-          hot_right = wrd_hot[lvl][8*i+:8];
-          for (m = 0; m < 8; m = m + 1) begin
-            hot_sum[m] = 1'b0;
-            for (n = 0; n < 8; n = n + 1) begin
-              hot_sum[m] = hot_sum[m] | (hot_left[n] & hot_right[(m-n+8)%8]);
-            end
-          end
-          wrd_clear[lvl+1][i] = wrd_clear[lvl][i-(1<<lvl)];
-          wrd_hot[lvl+1][8*i+:8] = hot_sum;
-        end else begin
-          wrd_clear[lvl+1][i] = wrd_clear[lvl][i];
-          wrd_hot[lvl+1][8*i+:8] = wrd_hot[lvl][8*i+:8];
-        end
-      end
-    end
-    for (i = 0; i < NSRC; i = i + 1) begin
-      aft_wrd[8*i+:8] = wrd_hot[LEVELS][8*i+:8];
-      ent_wrd[8*i+:8] = (i == 0) ? 8'b0000_0001 : wrd_hot[LEVELS][8*(i-1)+:8];
-      if (scan_round[i]) begin
-        seg_move[i] = scan_add[i] || !ent_wrd[8*i];
-      end else begin
-        seg_move[i] = scan_add[i] && ent_wrd[8*i+7];
-      end
-      seg_therm[0][SEGMENTS*i+:SEGMENTS] = {{(SEGMENTS - 1) {1'b0}}, seg_move[i]};
-    end
-    for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
-      for (i = 0; i < NSRC; i = i + 1) begin
-        if (i >= (1 << lvl)) begin
-          therm_left  = seg_therm[lvl][SEGMENTS*(i-(1<<lvl))+:SEGMENTS];
-          therm_right = seg_therm[lvl][SEGMENTS*i+:SEGMENTS];
-          therm_sum   = therm_left | therm_right;
-          for (m = 1; m < SEGMENTS; m = m + 1) begin
-            for (n = 0; n < m; n = n + 1) begin
-              therm_sum[m] = therm_sum[m] | (therm_left[n] & therm_right[m-1-n]);
-            end
-          end
-          seg_therm[lvl+1][SEGMENTS*i+:SEGMENTS] = therm_sum;
-        end else begin
-          seg_therm[lvl+1][SEGMENTS*i+:SEGMENTS] = seg_therm[lvl][SEGMENTS*i+:SEGMENTS];
-        end
-      end
-    end
-    for (i = 0; i < NSRC; i = i + 1) begin
-      aft_seg[SEGMENTS*i+:SEGMENTS] = seg_therm[LEVELS][SEGMENTS*i+:SEGMENTS];
-      ent_seg[SEGMENTS*i+:SEGMENTS] = (i == 0) ? {SEGMENTS{1'b0}} :
-          seg_therm[LEVELS][SEGMENTS*(i-1)+:SEGMENTS];
-      pos_in[i] = !ent_seg[SEGMENTS*i+SEGMENTS-1];
-      apos_in[i] = !aft_seg[SEGMENTS*i+SEGMENTS-1];
-    end
-  end
+  rgl_rx_slot_scan #(
+      .SEGMENTS(SEGMENTS),
+      .NSRC    (NSRC)
+  ) u_ring_scan (
+      .scan_add   (ring_add),
+      .scan_round (ring_round),
+      .ent_present(src_present),
+      .ent_live   (src_present),
+      .ent_prefix (ring_prefix),
+      .ent_body   (ring_body),
+      .ent_wrd    (ring_ent_wrd),
+      .ent_seg    (ring_ent_seg),
+      .aft_wrd    (ring_aft_wrd),
+      .aft_seg    (ring_aft_seg),
+      .pos_in     (ring_pos_in),
+      .apos_in    (ring_apos_in),
+      .fit_run    (ring_fit_run)
+  );
 
   // TAKEN ENTRIES, always a leading run
   reg abort_pending_reg;
@@ -235,28 +201,9 @@ module rgl_rx_format #(
 
   wire can_load = (!m_rx_valid || m_rx_ready) && !abort_pending_reg && link_active && !link_reset;
   reg [NSRC-1:0] taken;
-  reg [NSRC-1:0] fits;
-  reg [NSRC-1:0] fit_run;
   reg [7:0] taken_count;
 
-  reg [NSRC-1:0] more_after;  // a word follows in the source
-
   always @* begin
-    more_after[NSRC-1] = 1'b0;
-    for (i = NSRC - 2; i >= 0; i = i - 1) begin
-      more_after[i] = more_after[i+1] || (ent_present[i+1] && !ent_skip[i+1]);
-    end
-    for (i = 0; i < NSRC; i = i + 1) begin
-      // a last prefix is taken even in a full beat, its start waits for the next beat
-      fits[i] = ent_present[i] && !(ent_body[i] && !pos_in[i]) &&
-          !(ent_prefix[i] && !apos_in[i] && more_after[i]);
-    end
-    fit_run = fits;
-    for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
-      for (i = NSRC - 1; i >= (1 << lvl); i = i - 1) begin
-        fit_run[i] = fit_run[i] && fit_run[i-(1<<lvl)];
-      end
-    end
     // the count is where the run of fitting entries ends
     taken_count = 8'd0;
     for (i = 0; i < NSRC; i = i + 1) begin
@@ -325,16 +272,50 @@ module rgl_rx_format #(
 
   assign take = (bypass || hold_valid_reg) ? 8'd0 : taken_count;
 
-  // the same count one-hot, so the ring picks its next state without an add
+  // RING TAKE, the same count one-hot, so the ring picks its next state without an add
+  // In the window every entry up to the present count is live, and an entry
+  // ends where the next one starts, so the run of fitting entries ends next to
+  // the beat edge k (the first entry outside the beat), with n entries present:
+  // at n when k >= n, else at k - 1 after a prefix that would start a packet
+  // with nothing of it in the beat, at n when only a last prefix lies past the
+  // edge, and at k otherwise. This replaces the fit run's prefix AND on the
+  // ring's loop.
+  reg [NSRC:0] edge_hot;  // k
+  reg [NSRC:0] count_hot;  // n
+  reg [NSRC:0] ring_take_hot;
+
+  always @* begin
+    for (i = 0; i <= NSRC; i = i + 1) begin
+      edge_hot[i] = (i > 0) && ring_pos_in[(i+NSRC-1)%NSRC] && (i == NSRC || !ring_pos_in[i%NSRC]);
+      count_hot[i] = (i == 0 || src_present[(i+NSRC-1)%NSRC]) &&
+          (i == NSRC || !src_present[i%NSRC]);
+    end
+    for (i = 0; i <= NSRC; i = i + 1) begin
+      // n, with the edge at or past it
+      ring_take_hot[i] = count_hot[i] && (i == 0 || ring_pos_in[(i+NSRC-1)%NSRC]);
+      // k - 1, a prefix just inside the edge
+      if (i + 1 < NSRC && edge_hot[i+1] && ring_prefix[i%NSRC] && src_present[(i+1)%NSRC]) begin
+        ring_take_hot[i] = 1'b1;
+      end
+      // n, a last prefix just past the edge
+      if (i >= 2 && edge_hot[i-1] && ring_prefix[(i+NSRC-1)%NSRC] &&
+          !ring_prefix[(i+NSRC-2)%NSRC] && count_hot[i]) begin
+        ring_take_hot[i] = 1'b1;
+      end
+      // k
+      if (i < NSRC && edge_hot[i] && src_present[i%NSRC] && !(i > 0 && ring_prefix[(i+NSRC-1)%NSRC]) &&
+          !(ring_prefix[i%NSRC] && (i + 1 == NSRC || !src_present[(i+1)%NSRC]))) begin
+        ring_take_hot[i] = 1'b1;
+      end
+    end
+  end
+
   always @* begin
     take_hot = {(NSRC + 1) {1'b0}};
     if (bypass || hold_valid_reg || !can_load) begin
       take_hot[0] = 1'b1;
     end else begin
-      take_hot[0] = !fit_run[0];
-      for (i = 0; i < NSRC; i = i + 1) begin
-        take_hot[i+1] = fit_run[i] && (i + 1 == NSRC || !fit_run[(i+1)%NSRC]);
-      end
+      take_hot = ring_take_hot;
     end
   end
   assign wr_valid = byp_valid && !bypass && link_active && !link_reset;
@@ -441,26 +422,36 @@ module rgl_rx_format #(
   end
 
   // OPEN PACKET ON M_RX, decided by the beat's last body word
+  // Whether the last body word so far leaves a packet open is scanned from
+  // the source alone, beside the position scans; the beat edge only picks it.
   reg            m_open_reg;
   reg            beat_open;
   reg            beat_any;
-  reg [NSRC-1:0] take_body;
-  reg [NSRC-1:0] body_later;  // a taken body word follows
+  reg [NSRC-1:0] body_seen  [0:LEVELS];  // a body word up to here
+  reg [NSRC-1:0] body_open  [0:LEVELS];  // and the last one is not a packet's last
 
   always @* begin
     for (i = 0; i < NSRC; i = i + 1) begin
-      take_body[i] = scan_add[i] && pos_in[i];
+      body_seen[0][i] = scan_add[i];
+      body_open[0][i] = scan_add[i] && !ent_last[i];
     end
-    body_later = {1'b0, take_body[NSRC-1:1]};
     for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
-      for (i = 0; i + (1 << lvl) < NSRC; i = i + 1) begin
-        body_later[i] = body_later[i] || body_later[i+(1<<lvl)];
+      for (i = 0; i < NSRC; i = i + 1) begin
+        if (i >= (1 << lvl) && !body_seen[lvl][i]) begin
+          body_seen[lvl+1][i] = body_seen[lvl][i-(1<<lvl)];
+          body_open[lvl+1][i] = body_open[lvl][i-(1<<lvl)];
+        end else begin
+          body_seen[lvl+1][i] = body_seen[lvl][i];
+          body_open[lvl+1][i] = body_open[lvl][i];
+        end
       end
     end
-    beat_any  = |take_body;
-    beat_open = 1'b0;
+    beat_any  = 1'b0;
+    beat_open = pos_in[NSRC-1] && body_open[LEVELS][NSRC-1];
     for (i = 0; i < NSRC; i = i + 1) begin
-      if (take_body[i] && !body_later[i] && !ent_last[i]) begin
+      beat_any = beat_any || (scan_add[i] && pos_in[i]);
+      // the beat ends before entry i
+      if (i > 0 && pos_in[(i+NSRC-1)%NSRC] && !pos_in[i] && body_open[LEVELS][(i+NSRC-1)%NSRC]) begin
         beat_open = 1'b1;
       end
     end
@@ -525,104 +516,22 @@ module rgl_rx_format #(
   end
 
   // CREDIT RELEASE, the cycle after a beat leaves
-  reg                  cr_valid_reg;
-  reg [  SEGMENTS-1:0] cr_seg_valid_reg;
-  reg [  SEGMENTS-1:0] cr_start_reg;
-  reg [  SEGMENTS-1:0] cr_end_reg;
-  reg [SEGMENTS*3-1:0] cr_offset_reg;
-  reg [SEGMENTS*2-1:0] cr_pool_reg;
-  reg [SEGMENTS*8-1:0] cr_length_reg;
-  reg [           1:0] open_pool_reg;
-  reg [           7:0] open_length_reg;
+  rgl_rx_credit #(
+      .SEGMENTS(SEGMENTS)
+  ) u_credit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link_reset(link_reset),
+      .beat_done (m_rx_valid && m_rx_ready && m_counts_reg),
+      .seg_valid (m_rx_seg_valid),
+      .seg_start (m_rx_start),
+      .seg_end   (m_rx_end),
+      .seg_offset(m_rx_offset),
+      .seg_pool  (m_pool_reg),
+      .seg_length(m_rx_length),
+      .ret_hdr   (ret_hdr),
+      .ret_data  (ret_data)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cr_valid_reg <= 1'b0;
-    end else begin
-      cr_valid_reg <= m_rx_valid && m_rx_ready && m_counts_reg && !link_reset;
-    end
-  end
-
-  always @(posedge clk) begin
-    cr_seg_valid_reg <= m_rx_seg_valid;
-    cr_start_reg <= m_rx_start;
-    cr_end_reg <= m_rx_end;
-    cr_offset_reg <= m_rx_offset;
-    cr_pool_reg <= m_pool_reg;
-    cr_length_reg <= m_rx_length;
-  end
-
-  reg     [              1:0] cur_pool;
-  reg     [              7:0] cur_length;
-  reg     [     SEGMENTS-1:0] end_hit;
-  reg     [   SEGMENTS*2-1:0] end_pool;
-  reg     [   SEGMENTS*9-1:0] end_words;
-  reg     [             11:0] data_term  [0:SEGMENTS-1];
-  reg     [              3:0] hdr_term   [0:SEGMENTS-1];
-  reg     [ `RGL_POOLS*4-1:0] hdr_sum;
-  reg     [`RGL_POOLS*12-1:0] data_sum;
-  integer                     p;
-  integer                     step;
-
-  // per pool sums by adder trees, the owner of each end by a short select chain
-  always @* begin
-    cur_pool   = open_pool_reg;
-    cur_length = open_length_reg;
-    for (s = 0; s < SEGMENTS; s = s + 1) begin
-      end_hit[s] = cr_seg_valid_reg[s] && cr_end_reg[s];
-      if (cr_seg_valid_reg[s] && cr_start_reg[s] && cr_offset_reg[3*s+:3] == 3'd0) begin
-        end_pool[2*s+:2]  = cr_pool_reg[2*s+:2];
-        end_words[9*s+:9] = {1'b0, cr_length_reg[8*s+:8]} + 9'd1;
-      end else begin
-        end_pool[2*s+:2]  = cur_pool;
-        end_words[9*s+:9] = {1'b0, cur_length} + 9'd1;
-      end
-      if (cr_seg_valid_reg[s] && cr_start_reg[s]) begin
-        cur_pool   = cr_pool_reg[2*s+:2];
-        cur_length = cr_length_reg[8*s+:8];
-      end
-    end
-    for (p = 0; p < `RGL_POOLS; p = p + 1) begin
-      for (s = 0; s < SEGMENTS; s = s + 1) begin
-        if (end_hit[s] && end_pool[2*s+:2] == p[1:0]) begin
-          data_term[s] = {3'd0, end_words[9*s+:9]};
-          hdr_term[s]  = 4'd1;
-        end else begin
-          data_term[s] = 12'd0;
-          hdr_term[s]  = 4'd0;
-        end
-      end
-      for (step = 1; step < SEGMENTS; step = step * 2) begin
-        for (s = 0; s + step < SEGMENTS; s = s + 2 * step) begin
-          data_term[s] = data_term[s] + data_term[s+step];
-          hdr_term[s]  = hdr_term[s] + hdr_term[s+step];
-        end
-      end
-      data_sum[12*p+:12] = data_term[0];
-      hdr_sum[4*p+:4] = hdr_term[0];
-    end
-    // non-posted header credits follow the client's release instead
-    hdr_sum[4*`RGL_CLASS_NP+:4] = 4'd0;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ret_hdr  <= {(`RGL_POOLS * 4) {1'b0}};
-      ret_data <= {(`RGL_POOLS * 12) {1'b0}};
-    end else if (cr_valid_reg) begin
-      ret_hdr  <= hdr_sum;
-      ret_data <= data_sum;
-    end else begin
-      ret_hdr  <= {(`RGL_POOLS * 4) {1'b0}};
-      ret_data <= {(`RGL_POOLS * 12) {1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cr_valid_reg) begin
-      open_pool_reg   <= cur_pool;
-      open_length_reg <= cur_length;
-    end
-  end
 
 endmodule

@@ -42,169 +42,82 @@ module rgl_rx_ring #(
   localparam TAG_PREFIX = 2'd2;
   localparam TAG_LAST_SHORT = 2'd3;
 
-  integer               i;
-  integer               b;
+  integer                b;
 
-  // W0 DROP COUNTS, dropped words before each word, by a log-depth prefix sum
-  reg     [WORDS*6-1:0] drop_sum [0:6];
-  reg     [WORDS*6-1:0] w0_shift;
-  reg     [        6:0] w0_n;
+  // W0 TO W2 COMPACTION
+  wire                   w1_valid_reg;
+  wire    [         6:0] w1_n;
+  wire                   w2_valid_reg;
+  wire    [         6:0] w2_n;
+  wire    [WORDS*EW-1:0] w2_data_reg;
 
-  always @* begin
-    for (i = 0; i < WORDS; i = i + 1) begin
-      drop_sum[0][6*i+:6] = {5'd0, wr_skip[i]};
-    end
-    for (b = 0; b < 6; b = b + 1) begin
-      for (i = 0; i < WORDS; i = i + 1) begin
-        if (i >= (1 << b)) begin
-          drop_sum[b+1][6*i+:6] = drop_sum[b][6*i+:6] + drop_sum[b][6*(i-(1<<b))+:6];
-        end else begin
-          drop_sum[b+1][6*i+:6] = drop_sum[b][6*i+:6];
-        end
-      end
-    end
-    for (i = 0; i < WORDS; i = i + 1) begin
-      w0_shift[6*i+:6] = (i == 0) ? 6'd0 : drop_sum[6][6*(i-1)+:6];
-    end
-    w0_n = WORDS[6:0] - {1'b0, drop_sum[6][6*(WORDS-1)+:6]};
-  end
+  rgl_rx_compact u_compact (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link_reset(link_reset),
+      .wr_valid  (wr_valid),
+      .wr_words  (wr_words),
+      .wr_skip   (wr_skip),
+      .wr_tag    (wr_tag),
+      .w1_valid  (w1_valid_reg),
+      .w1_count  (w1_n),
+      .w2_valid  (w2_valid_reg),
+      .w2_count  (w2_n),
+      .w2_data   (w2_data_reg)
+  );
 
-  // W1 REGISTERS, flit, keep mask and drop counts
-  reg                w1_valid_reg;
-  reg [WORDS*EW-1:0] w1_data_reg;
-  reg [   WORDS-1:0] w1_keep_reg;
-  reg [ WORDS*6-1:0] w1_shift_reg;
-  reg [         6:0] w1_n_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      w1_valid_reg <= 1'b0;
-    end else begin
-      w1_valid_reg <= wr_valid && !link_reset;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (i = 0; i < WORDS; i = i + 1) begin
-      w1_data_reg[EW*i+:EW] <= {wr_tag[2*i+:2], wr_words[32*i+:32]};
-      w1_keep_reg[i] <= !wr_skip[i];
-    end
-    w1_shift_reg <= w0_shift;
-    w1_n_reg <= w0_n;
-  end
-
-  // W1 COMPACTION, shifts toward word 0 by the count of dropped words before each word
-  reg [WORDS*EW-1:0] cmp_data [0:6];
-  reg [   WORDS-1:0] cmp_valid[0:6];
-  reg [ WORDS*6-1:0] cmp_shift[0:6];
-  wire [6:0] w1_n = w1_valid_reg ? w1_n_reg : 7'd0;
-
-  always @* begin
-    cmp_data[0]  = w1_data_reg;
-    cmp_shift[0] = w1_shift_reg;
-    for (i = 0; i < WORDS; i = i + 1) begin
-      cmp_valid[0][i] = w1_keep_reg[i] && w1_valid_reg;
-    end
-    for (b = 0; b < 6; b = b + 1) begin
-      for (i = 0; i < WORDS; i = i + 1) begin
-        if ((i + (1 << b) < WORDS) && cmp_valid[b][i+(1<<b)] && cmp_shift[b][6*(i+(1<<b))+b]) begin
-          cmp_valid[b+1][i] = 1'b1;
-          cmp_data[b+1][EW*i+:EW] = cmp_data[b][EW*(i+(1<<b))+:EW];
-          cmp_shift[b+1][6*i+:6] = cmp_shift[b][6*(i+(1<<b))+:6];
-        end else begin
-          cmp_valid[b+1][i] = cmp_valid[b][i] && !cmp_shift[b][6*i+b];
-          cmp_data[b+1][EW*i+:EW] = cmp_data[b][EW*i+:EW];
-          cmp_shift[b+1][6*i+:6] = cmp_shift[b][6*i+:6];
-        end
-      end
-    end
-  end
-
-  // W2 REGISTERS, compacted words
-  reg                w2_valid_reg;
-  reg [WORDS*EW-1:0] w2_data_reg;
-  reg [         6:0] w2_n_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      w2_valid_reg <= 1'b0;
-      w2_n_reg <= 7'd0;
-    end else begin
-      w2_valid_reg <= w1_valid_reg && (w1_n != 7'd0) && !link_reset;
-      w2_n_reg <= link_reset ? 7'd0 : w1_n;
-    end
-  end
-
-  always @(posedge clk) begin
-    w2_data_reg <= cmp_data[6];
-  end
 
   // POINTERS
-  reg  [PTR_W-1:0] wp_reg;
-  reg  [PTR_W-1:0] rp_reg;
-  reg  [ LN_W-1:0] cl_reg;  // lines below are in the banks
-  wire [ LN_W-1:0] wp_line = wp_reg[PTR_W-1:6];
-  wire [      5:0] wp_off = wp_reg[5:0];
-  wire [ LN_W-1:0] rp_line = rp_reg[PTR_W-1:6];
-  wire [      5:0] rp_off = rp_reg[5:0];
-  wire [      6:0] w2_n = w2_valid_reg ? w2_n_reg : 7'd0;
+  reg  [ PTR_W-1:0] wp_reg;
+  reg  [ PTR_W-1:0] rp_reg;
+  reg  [  LN_W-1:0] cl_reg;  // lines below are in the banks
+  wire [  LN_W-1:0] wp_line = wp_reg[PTR_W-1:6];
+  wire [       5:0] wp_off = wp_reg[5:0];
+  wire [  LN_W-1:0] rp_line = rp_reg[PTR_W-1:6];
+  wire [       5:0] rp_off = rp_reg[5:0];
 
-  assign level = {{(18 - PTR_W) {1'b0}}, wp_reg - rp_reg};
   // EMPTY, registered from the next pointers so the formatter's source select starts early
-  reg                 empty_reg;
-  reg     [      7:0] stored_reg;  // saturated, so the window limits need no pointer subtract
-  wire    [PTR_W-1:0] fill_next = wp_reg + {{(PTR_W - 7) {1'b0}}, w2_n} - rp_reg;
-  wire                fill_high = fill_next[PTR_W-1:9] != {(PTR_W - 9) {1'b0}};
+  reg               empty_reg;
+  reg  [       7:0] stored_reg;  // saturated, so the window limits need no pointer subtract
+  // words stored, kept as a register so no pointer subtract sits before the take
+  reg  [ PTR_W-1:0] fill_reg;  // wp + W2 words - rp, so the take needs no add before it
+  wire [ PTR_W-1:0] fill_next = fill_reg;
+  wire              fill_high = fill_next[PTR_W-1:9] != {(PTR_W - 9) {1'b0}};
+  wire [PTR_W-10:0] fill_high_less = fill_next[PTR_W-1:9] - 1'b1;
+  wire [PTR_W-10:0] fill_high_more = fill_next[PTR_W-1:9] + 1'b1;
+
+  assign level = {{(18 - PTR_W) {1'b0}}, fill_reg - {{(PTR_W - 7) {1'b0}}, w2_n}};
 
   // next state for each taken count, picked by the one-hot count
-  reg     [      7:0] count_sum;
-  reg     [      8:0] count_left;
-  reg     [      1:0] advance;
-  reg     [      5:0] off_next;
-  reg                 empty_hit;
-  reg     [      7:0] stored_next;
-  reg     [      7:0] count_stored;
-  reg     [      3:0] cand_ok;  // lines rp_line to rp_line + 3 can enter the window
-  reg     [      1:0] count_ok;
-  reg     [      7:0] count_limit;
-  reg     [      7:0] count_next;
-  integer             c;
+  reg     [     3:0] cand_ok;  // lines rp_line to rp_line + 3 can enter the window
+  wire    [     1:0] advance;
+  wire    [     5:0] off_next;
+  wire               empty_hit;
+  wire    [     7:0] stored_next;
+  wire    [NSRC-1:0] present_next;
+  wire    [     8:0] fill_low_next;
+  wire               fill_less;
+  wire               fill_more;
+  integer            c;
 
-  always @* begin
-    advance = 2'd0;
-    off_next = 6'd0;
-    empty_hit = 1'b0;
-    stored_next = 8'd0;
-    count_next = 8'd0;
-    for (c = 0; c <= NSRC; c = c + 1) begin
-      count_sum = {2'b00, rp_off} + c[7:0];
-      count_left = fill_next[8:0] - c[8:0];
-      count_stored = (fill_high || count_left[8]) ? 8'd255 : count_left[7:0];
-      // the window the count leaves, as the formatter will see it
-      count_ok = (count_sum[7:6] == 2'd0) ? cand_ok[1:0] :
-          (count_sum[7:6] == 2'd1) ? cand_ok[2:1] : cand_ok[3:2];
-      if (!count_ok[0]) begin
-        count_limit = 8'd0;
-      end else if (count_ok[1]) begin
-        count_limit = 8'd128 - {2'b00, count_sum[5:0]};
-      end else begin
-        count_limit = 8'd64 - {2'b00, count_sum[5:0]};
-      end
-      if (count_limit > count_stored) begin
-        count_limit = count_stored;
-      end
-      if (count_limit > NSRC) begin
-        count_limit = NSRC[7:0];
-      end
-      if (take_hot[c]) begin
-        advance = advance | count_sum[7:6];
-        off_next = off_next | count_sum[5:0];
-        empty_hit = empty_hit | (fill_next[8:0] == c[8:0]);
-        stored_next = stored_next | count_stored;
-        count_next = count_next | count_limit;
-      end
-    end
-  end
+  rgl_rx_ring_take #(
+      .NSRC(NSRC)
+  ) u_take (
+      .rp_off       (rp_off),
+      .fill_low     (fill_next[8:0]),
+      .fill_high    (fill_high),
+      .w1_n         (w1_n),
+      .cand_ok      (cand_ok),
+      .take_hot     (take_hot),
+      .advance      (advance),
+      .off_next     (off_next),
+      .stored_next  (stored_next),
+      .fill_low_next(fill_low_next),
+      .fill_less    (fill_less),
+      .fill_more    (fill_more),
+      .empty_hit    (empty_hit),
+      .present_next (present_next)
+  );
 
   wire empty_next = empty_hit && !fill_high && !(wr_valid && (wr_skip != {WORDS{1'b1}})) &&
       !(w1_valid_reg && (w1_n != 7'd0));
@@ -218,9 +131,7 @@ module rgl_rx_ring #(
     end else if (link_reset) begin
       present_reg <= {NSRC{1'b0}};
     end else begin
-      for (i = 0; i < NSRC; i = i + 1) begin
-        present_reg[i] <= i[7:0] < count_next;
-      end
+      present_reg <= present_next;
     end
   end
 
@@ -459,7 +370,7 @@ module rgl_rx_ring #(
     if (limit > stored_reg) begin
       limit = stored_reg;
     end
-    src_count   = (limit > NSRC) ? NSRC[7:0] : limit;
+    src_count   = (limit > NSRC[7:0]) ? NSRC[7:0] : limit;
     src_present = present_reg;
   end
 
@@ -479,13 +390,17 @@ module rgl_rx_ring #(
   // WINDOW UPDATE
   // The window moves on by 0, 1 or 2 lines. Lines rp_line to rp_line + 3 are
   // chosen from registered state, so take only picks among them.
-  wire [       PTR_W-1:0] rp_next = {rp_line + {{(LN_W - 2) {1'b0}}, advance}, off_next};
-  reg  [        LN_W-1:0] slot_line;
-  reg  [      LINE_W-1:0] cand_data                                                      [0:3];
-  reg  [2*LINE_WORDS-1:0] cand_flag                                                      [0:3];
-  reg  [      LINE_W-1:0] win_data_next                                                  [0:1];
-  reg  [2*LINE_WORDS-1:0] win_flag_next                                                  [0:1];
-  reg  [             1:0] win_ok_next;
+  // the line increments are formed ahead of the take
+  wire [LN_W-1:0] rp_line_one = rp_line + 1'b1;
+  wire [LN_W-1:0] rp_line_two = rp_line + {{(LN_W - 2) {1'b0}}, 2'd2};
+  wire [LN_W-1:0] rp_line_next = advance[1] ? rp_line_two : (advance[0] ? rp_line_one : rp_line);
+  wire [PTR_W-1:0] rp_next = {rp_line_next, off_next};
+  reg [LN_W-1:0] slot_line;
+  reg [LINE_W-1:0] cand_data[0:3];
+  reg [2*LINE_WORDS-1:0] cand_flag[0:3];
+  reg [LINE_W-1:0] win_data_next[0:1];
+  reg [2*LINE_WORDS-1:0] win_flag_next[0:1];
+  reg [1:0] win_ok_next;
 
   always @* begin
     for (c = 0; c < 4; c = c + 1) begin
@@ -511,8 +426,10 @@ module rgl_rx_ring #(
 
   // Scan flags of the next window, one-hot picked from the candidate lines
   // aligned at the read offset, so the formatter's scan starts at a register.
-  reg [8*LINE_WORDS-1:0] cand_flag_all;
-  reg [      NSRC*2-1:0] flag_next;
+  reg     [8*LINE_WORDS-1:0] cand_flag_all;
+  reg     [      NSRC*2-1:0] flag_next;
+  reg     [          NSRC:0] flag_column;
+  integer                    f;
 
   always @* begin
     cand_flag_all = {cand_flag[3], cand_flag[2], cand_flag[1], cand_flag[0]};
@@ -521,11 +438,11 @@ module rgl_rx_ring #(
         cand_flag_all = cand_flag_all >> (2 * (1 << b));
       end
     end
-    flag_next = {(NSRC * 2) {1'b0}};
-    for (c = 0; c <= NSRC; c = c + 1) begin
-      if (take_hot[c]) begin
-        flag_next = flag_next | cand_flag_all[2*c+:2*NSRC];
+    for (f = 0; f < 2 * NSRC; f = f + 1) begin
+      for (c = 0; c <= NSRC; c = c + 1) begin
+        flag_column[c] = cand_flag_all[2*c+f];
       end
+      flag_next[f] = |(take_hot & flag_column);
     end
   end
 
@@ -558,18 +475,26 @@ module rgl_rx_ring #(
       rd_pend_reg <= 1'b0;
       wp_reg <= {PTR_W{1'b0}};
       rp_reg <= {PTR_W{1'b0}};
+      fill_reg <= {PTR_W{1'b0}};
       cl_reg <= {LN_W{1'b0}};
     end else if (link_reset) begin
       win_ok_reg <= 2'b00;
       rd_pend_reg <= 1'b0;
       wp_reg <= {PTR_W{1'b0}};
       rp_reg <= {PTR_W{1'b0}};
+      fill_reg <= {PTR_W{1'b0}};
       cl_reg <= {LN_W{1'b0}};
     end else begin
       win_ok_reg <= win_ok_next;
       rd_pend_reg <= rd_en;
       wp_reg <= wp_reg + {{(PTR_W - 7) {1'b0}}, w2_n};
       rp_reg <= rp_next;
+      // the high bits are one of three values formed ahead of the take
+      fill_reg <= {
+        ({(PTR_W - 9) {fill_more}} & fill_high_more) | ({(PTR_W - 9) {fill_less}} & fill_high_less) |
+            ({(PTR_W - 9) {!fill_more && !fill_less}} & fill_next[PTR_W-1:9]),
+        fill_low_next
+      };
       cl_reg <= cl_reg + {{(LN_W - 1) {1'b0}}, wr_done[0]} + {{(LN_W - 1) {1'b0}}, wr_done[1]};
     end
   end

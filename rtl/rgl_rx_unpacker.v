@@ -30,8 +30,11 @@ module rgl_rx_unpacker #(
 );
 
   localparam SEGMENTS = LANES / 2;
-  // formatter entries: every flit word, or a beat of body words and their prefixes
-  localparam NSRC = (9 * SEGMENTS > `RGL_PAY_WORDS) ? 9 * SEGMENTS : `RGL_PAY_WORDS;
+  // Formatter entries: every flit word, or a beat of slots from the ring. A
+  // power of two keeps the slot scans at six levels, and 64 ring words a
+  // cycle still drain faster than 59-word flits arrive.
+  localparam NSRC = (SEGMENTS * `RGL_SEG_WORDS > `RGL_PAY_WORDS) ? SEGMENTS * `RGL_SEG_WORDS :
+      `RGL_PAY_WORDS;
 
   wire                        r5_valid;
   wire [   `RGL_PAY_BITS-1:0] r5_words;

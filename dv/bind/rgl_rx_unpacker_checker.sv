@@ -1,7 +1,8 @@
 // Assertions on the receive unpacker, bound into every instance.
 
 module rgl_rx_unpacker_checker #(
-    parameter LANES = 16
+    parameter LANES = 16,
+    parameter NSRC  = 64
 ) (
     input wire                     clk,
     input wire                     rst_n,
@@ -21,7 +22,8 @@ module rgl_rx_unpacker_checker #(
     input wire                     ring_stage_conflict,
     input wire                     ring_empty,
     input wire [              7:0] ring_count,
-    input wire [              7:0] ring_take
+    input wire [              7:0] ring_take,
+    input wire [           NSRC:0] ring_take_hot
 );
 
   localparam SEGMENTS = LANES / 2;
@@ -125,10 +127,15 @@ module rgl_rx_unpacker_checker #(
   a_take_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) ring_take <= ring_count);
 
+  // the ring moves on by exactly what the formatter took from it
+  a_take_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_take_hot == {{NSRC{1'b0}}, 1'b1} << ring_take);
+
 endmodule
 
 bind rgl_rx_unpacker rgl_rx_unpacker_checker #(
-    .LANES(LANES)
+    .LANES(LANES),
+    .NSRC (NSRC)
 ) u_checker (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -148,5 +155,6 @@ bind rgl_rx_unpacker rgl_rx_unpacker_checker #(
     .ring_stage_conflict(ring_stage_conflict),
     .ring_empty         (ring_empty),
     .ring_count         (ring_count),
-    .ring_take          (ring_take)
+    .ring_take          (ring_take),
+    .ring_take_hot      (ring_take_hot)
 );

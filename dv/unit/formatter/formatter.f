@@ -1,8 +1,14 @@
 +incdir+rtl
 rtl/rgl_ram_1rw.v
 rtl/rgl_rx_parse.v
+rtl/rgl_rx_compact.v
+rtl/rgl_rx_ring_take.v
 rtl/rgl_rx_ring.v
+rtl/rgl_rx_credit.v
+rtl/rgl_rx_slot_scan.v
 rtl/rgl_rx_format.v
 rtl/rgl_rx_unpacker.v
 dv/bind/rgl_rx_unpacker_checker.sv
+dv/bind/rgl_rx_ring_checker.sv
+dv/cov/rgl_cover_rx_unpacker.sv
 dv/unit/formatter/tb_rx_unpacker.sv

@@ -1,0 +1,42 @@
+// Assertions on the receive ring's pointers and window, bound into every instance.
+
+module rgl_rx_ring_checker #(
+    parameter PTR_W = 17,
+    parameter NSRC  = 72
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire [PTR_W-1:0] wp,
+    input wire [PTR_W-1:0] rp,
+    input wire [PTR_W-1:0] fill,
+    input wire [      6:0] written,
+    input wire [ NSRC-1:0] present,
+    input wire [      7:0] stored
+);
+
+  // FILL REGISTER, kept beside the pointers with the words written this cycle
+  a_fill_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n) fill == wp + written - rp);
+
+  // PRESENT WORDS, a run from entry 0 within the stored words
+  a_present_run :
+  assert property (@(posedge clk) disable iff (!rst_n) (present & (present + 1'b1)) == '0);
+
+  a_present_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(present) <= stored);
+
+endmodule
+
+bind rgl_rx_ring rgl_rx_ring_checker #(
+    .PTR_W(PTR_W),
+    .NSRC (NSRC)
+) u_ring_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wp     (wp_reg),
+    .rp     (rp_reg),
+    .fill   (fill_reg),
+    .written(w2_n),
+    .present(present_reg),
+    .stored (stored_reg)
+);

@@ -1,0 +1,125 @@
+// Receive ring write compaction: drops skipped words and closes the gaps.
+
+`include "rgl_defs.vh"
+
+module rgl_rx_compact (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             link_reset,
+    // R5 flit that found earlier words stored
+    input  wire                             wr_valid,
+    input  wire [        `RGL_PAY_BITS-1:0] wr_words,
+    input  wire [       `RGL_PAY_WORDS-1:0] wr_skip,
+    input  wire [     2*`RGL_PAY_WORDS-1:0] wr_tag,
+    // W1, words kept
+    output wire                             w1_valid,
+    output wire [                      6:0] w1_count,
+    // W2, compacted from word 0
+    output reg                              w2_valid,
+    output wire [                      6:0] w2_count,
+    output reg  [`RGL_PAY_WORDS*(32+2)-1:0] w2_data
+);
+
+  localparam WORDS = `RGL_PAY_WORDS;
+  localparam EW = 34;  // tag and data
+
+  integer               i;
+  integer               b;
+
+  // W0 DROP COUNTS, dropped words before each word, by a log-depth prefix sum
+  reg     [WORDS*6-1:0] drop_sum [0:6];
+  reg     [WORDS*6-1:0] w0_shift;
+  reg     [        6:0] w0_n;
+
+  always @* begin
+    for (i = 0; i < WORDS; i = i + 1) begin
+      drop_sum[0][6*i+:6] = {5'd0, wr_skip[i]};
+    end
+    for (b = 0; b < 6; b = b + 1) begin
+      for (i = 0; i < WORDS; i = i + 1) begin
+        if (i >= (1 << b)) begin
+          drop_sum[b+1][6*i+:6] = drop_sum[b][6*i+:6] + drop_sum[b][6*(i-(1<<b))+:6];
+        end else begin
+          drop_sum[b+1][6*i+:6] = drop_sum[b][6*i+:6];
+        end
+      end
+    end
+    for (i = 0; i < WORDS; i = i + 1) begin
+      w0_shift[6*i+:6] = (i == 0) ? 6'd0 : drop_sum[6][6*(i-1)+:6];
+    end
+    w0_n = WORDS[6:0] - {1'b0, drop_sum[6][6*(WORDS-1)+:6]};
+  end
+
+  // W1 REGISTERS, flit, keep mask and drop counts
+  reg                w1_valid_reg;
+  reg [WORDS*EW-1:0] w1_data_reg;
+  reg [   WORDS-1:0] w1_keep_reg;
+  reg [ WORDS*6-1:0] w1_shift_reg;
+  reg [         6:0] w1_n_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w1_valid_reg <= 1'b0;
+    end else begin
+      w1_valid_reg <= wr_valid && !link_reset;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < WORDS; i = i + 1) begin
+      w1_data_reg[EW*i+:EW] <= {wr_tag[2*i+:2], wr_words[32*i+:32]};
+      w1_keep_reg[i] <= !wr_skip[i];
+    end
+    w1_shift_reg <= w0_shift;
+    w1_n_reg <= w0_n;
+  end
+
+  assign w1_valid = w1_valid_reg;
+  assign w1_count = w1_valid_reg ? w1_n_reg : 7'd0;
+
+  // W1 COMPACTION, shifts toward word 0 by the count of dropped words before each word
+  reg [WORDS*EW-1:0] cmp_data [0:6];
+  reg [   WORDS-1:0] cmp_valid[0:6];
+  reg [ WORDS*6-1:0] cmp_shift[0:6];
+
+  always @* begin
+    cmp_data[0]  = w1_data_reg;
+    cmp_shift[0] = w1_shift_reg;
+    for (i = 0; i < WORDS; i = i + 1) begin
+      cmp_valid[0][i] = w1_keep_reg[i] && w1_valid_reg;
+    end
+    for (b = 0; b < 6; b = b + 1) begin
+      for (i = 0; i < WORDS; i = i + 1) begin
+        if ((i + (1 << b) < WORDS) && cmp_valid[b][i+(1<<b)] && cmp_shift[b][6*(i+(1<<b))+b]) begin
+          cmp_valid[b+1][i] = 1'b1;
+          cmp_data[b+1][EW*i+:EW] = cmp_data[b][EW*(i+(1<<b))+:EW];
+          cmp_shift[b+1][6*i+:6] = cmp_shift[b][6*(i+(1<<b))+:6];
+        end else begin
+          cmp_valid[b+1][i] = cmp_valid[b][i] && !cmp_shift[b][6*i+b];
+          cmp_data[b+1][EW*i+:EW] = cmp_data[b][EW*i+:EW];
+          cmp_shift[b+1][6*i+:6] = cmp_shift[b][6*i+:6];
+        end
+      end
+    end
+  end
+
+  // W2 REGISTERS, compacted words
+  reg [6:0] w2_n_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w2_valid <= 1'b0;
+      w2_n_reg <= 7'd0;
+    end else begin
+      w2_valid <= w1_valid_reg && (w1_count != 7'd0) && !link_reset;
+      w2_n_reg <= link_reset ? 7'd0 : w1_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    w2_data <= cmp_data[6];
+  end
+
+  assign w2_count = w2_valid ? w2_n_reg : 7'd0;
+
+endmodule

@@ -1,0 +1,121 @@
+// Receive ring take: next window, fill and pointer fields, picked by the one-hot take.
+
+module rgl_rx_ring_take #(
+    parameter NSRC = 64
+) (
+    input  wire [     5:0] rp_off,
+    input  wire [     8:0] fill_low,       // words stored, low bits
+    input  wire            fill_high,      // 512 or more stored
+    input  wire [     6:0] w1_n,           // words reaching W2 next cycle
+    input  wire [     3:0] cand_ok,        // lines rp_line to rp_line + 3 can enter the window
+    input  wire [  NSRC:0] take_hot,
+    output reg  [     1:0] advance,        // lines the window moves on
+    output reg  [     5:0] off_next,
+    output reg  [     7:0] stored_next,    // saturated
+    output reg  [     8:0] fill_low_next,
+    output reg             fill_less,      // the high fill bits step down
+    output reg             fill_more,      // or up
+    output reg             empty_hit,
+    output reg  [NSRC-1:0] present_next
+);
+
+  integer                     i;
+
+  reg     [              7:0] count_sum;
+  reg     [              8:0] count_left;
+  reg     [              7:0] count_stored;
+  reg     [              1:0] count_ok;
+  // only the line bits of a window position are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [              7:0] span_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [       2*NSRC-1:0] span_fill;  // a stored word lies this far from the read pointer
+  reg     [       4*NSRC-1:0] span_line;  // and in this candidate line
+  reg     [              1:0] end_line;
+  reg     [              9:0] fill_sum;
+  integer                     c;
+
+  // Every next-state field is formed for each count, then picked by the
+  // one-hot take with one AND-OR per bit, written as reductions so that each
+  // is built as a tree and not as a chain over the counts.
+  reg     [   (NSRC+1)*2-1:0] each_advance;
+  reg     [   (NSRC+1)*6-1:0] each_off;
+  reg     [   (NSRC+1)*8-1:0] each_stored;
+  reg     [   (NSRC+1)*9-1:0] each_fill;
+  reg     [           NSRC:0] each_empty;
+  reg     [           NSRC:0] each_borrow;
+  reg     [           NSRC:0] each_carry;
+  reg     [(NSRC+1)*NSRC-1:0] each_present;
+  reg     [           NSRC:0] pick_column;
+  integer                     f;
+
+  always @* begin
+    for (i = 0; i < 2 * NSRC; i = i + 1) begin
+      span_pos = {2'b00, rp_off} + i[7:0];
+      span_line[2*i+:2] = span_pos[7:6];
+      span_fill[i] = fill_high || (i[8:0] < fill_low);
+    end
+    for (c = 0; c <= NSRC; c = c + 1) begin
+      count_sum = {2'b00, rp_off} + c[7:0];
+      count_left = fill_low - c[8:0];
+      // the next fill adds the words that reach W2 next cycle
+      fill_sum = {1'b0, count_left} + {3'd0, w1_n};
+      count_stored = (fill_high || count_left[8]) ? 8'd255 : count_left[7:0];
+      // the window the count leaves, as the formatter will see it
+      count_ok = (count_sum[7:6] == 2'd0) ? cand_ok[1:0] :
+          (count_sum[7:6] == 2'd1) ? cand_ok[2:1] : cand_ok[3:2];
+      each_advance[2*c+:2] = count_sum[7:6];
+      each_off[6*c+:6] = count_sum[5:0];
+      each_empty[c] = fill_low == c[8:0];
+      each_stored[8*c+:8] = count_stored;
+      each_fill[9*c+:9] = fill_sum[8:0];
+      each_borrow[c] = (fill_low < c[8:0]) && !fill_sum[9];
+      each_carry[c] = fill_sum[9] && !(fill_low < c[8:0]);
+      // Entry i of the next window is present when its word is stored and
+      // lies in the window's first line, or in the second one if that is
+      // ready.
+      for (i = 0; i < NSRC; i = i + 1) begin
+        end_line = span_line[2*((c+i)%(2*NSRC))+:2];
+        each_present[NSRC*c+i] = span_fill[(c+i)%(2*NSRC)] && count_ok[0] &&
+            (end_line == count_sum[7:6] || (end_line == count_sum[7:6] + 2'd1 && count_ok[1]));
+      end
+    end
+  end
+
+  always @* begin
+    for (f = 0; f < 2; f = f + 1) begin
+      for (c = 0; c <= NSRC; c = c + 1) begin
+        pick_column[c] = each_advance[2*c+f];
+      end
+      advance[f] = |(take_hot & pick_column);
+    end
+    for (f = 0; f < 6; f = f + 1) begin
+      for (c = 0; c <= NSRC; c = c + 1) begin
+        pick_column[c] = each_off[6*c+f];
+      end
+      off_next[f] = |(take_hot & pick_column);
+    end
+    for (f = 0; f < 8; f = f + 1) begin
+      for (c = 0; c <= NSRC; c = c + 1) begin
+        pick_column[c] = each_stored[8*c+f];
+      end
+      stored_next[f] = |(take_hot & pick_column);
+    end
+    for (f = 0; f < 9; f = f + 1) begin
+      for (c = 0; c <= NSRC; c = c + 1) begin
+        pick_column[c] = each_fill[9*c+f];
+      end
+      fill_low_next[f] = |(take_hot & pick_column);
+    end
+    for (f = 0; f < NSRC; f = f + 1) begin
+      for (c = 0; c <= NSRC; c = c + 1) begin
+        pick_column[c] = each_present[NSRC*c+f];
+      end
+      present_next[f] = |(take_hot & pick_column);
+    end
+    empty_hit = |(take_hot & each_empty);
+    fill_less = |(take_hot & each_borrow);
+    fill_more = |(take_hot & each_carry);
+  end
+
+endmodule
