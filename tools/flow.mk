@@ -54,6 +54,9 @@ sim_build = cd $(ROOT) && $(SIM) elab $(SIM_FLAGS) -f $(RTL_LIST) --top $(TOP) -
 TB_LIST = dv/tb/tb.f
 TB_TOP = tb
 top_test = $(call sim_run,top-$(1),$(2),-f $(TB_LIST) --top $(TB_TOP) +test=$(1) $(call sim_random_start,$(2),$(TOP)))
+# $(call top_test_small,TEST,SEED): TEST on the small build, the testbench
+# built for four lanes
+top_test_small = $(call sim_run,small-$(1),$(2),-f $(TB_LIST) --top $(TB_TOP) +define+TB_LANES=4 +test=$(1) $(call sim_random_start,$(2),$(TOP)))
 
 # ELABORATION
 # The macros are trusted port declarations, so their simulation models
@@ -63,36 +66,31 @@ elab_cmd = cd $(ROOT) && $(ELAB) --top $(TOP) -G LANES=$(1) -D RGL_USE_MACROS \
   $(addprefix --ours ,$(MACRO_PORTS)) --empty-blackboxes $(RTL_SOURCES)
 
 # SYNTHESIS
+# Each build in its own folder, $(SYNTH_DIR)/lanesN. Synthesis keeps every unit,
+# and the parts of the receive unpacker, as modules, for the equivalence below.
 SYNTH = gatesyn
 SYNTH_DIR = $(BUILD_DIR)/synth
-SYNTH_THREADS ?= $(shell nproc)
-synth_cmd = cd $(ROOT) && FLOW_HOME=$(FLOW_HOME) $(SYNTH) tools/synth.tcl $(1) $(SYNTH_DIR) $(SYNTH_THREADS)
+SYNTH_THREADS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+synth_dir = $(SYNTH_DIR)/lanes$(1)
+synth_cmd = cd $(ROOT) && FLOW_HOME=$(FLOW_HOME) $(SYNTH) tools/synth.tcl $(1) $(call synth_dir,$(1)) $(SYNTH_THREADS)
 
 # EQUIVALENCE
-# The synthesized netlist against a reference of the RTL, macros compared at
-# their pins. The checker refuses inputs in its working folder, so they lie
-# one folder below it.
+# The synthesized netlist against references of the RTL, one job per module that
+# synthesis kept and one for the top, each with the other kept modules as boxes
+# (tools/equiv.sh). The macros are read from their Liberty files, which give no
+# function, so they are compared at their pins; their port declarations only
+# serve the references.
 EQUIV = eqcheck
 EQUIV_DIR = $(BUILD_DIR)/equiv
+EQUIV_THREADS ?= $(SYNTH_THREADS)
 CELL_LIBS = $(foreach group,SIMPLE AO OA INVBUF SEQ,$(wildcard $(ASAP7)/lib/NLDM/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
-equiv_cmd = rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_DIR)/in && cd $(ROOT) && \
-  $(SYNTH) ref --top $(TOP) -G LANES=$(1) -D RGL_USE_MACROS --empty-blackboxes \
-    --findings $(EQUIV_DIR)/in/ref.findings -o $(EQUIV_DIR)/in/ref.v $(MACRO_PORTS) $(RTL_SOURCES) && \
-  cp $(SYNTH_DIR)/rgl_link.v $(EQUIV_DIR)/in/net.v && cp -r $(SYNTH_DIR)/stages $(EQUIV_DIR)/in/stages && \
-  cd $(EQUIV_DIR) && { \
-    echo "input_paths:"; \
-    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-    echo "verilog_design1_top: '$(TOP)'"; \
-    echo "verilog_design2_top: '$(TOP)'"; \
-    echo "liberty_files:"; printf '  - %s\n' $(CELL_LIBS); \
-    echo "mode: replace"; \
-    echo "golden_x: free"; \
-    echo "coarse_cells: true"; \
-    echo "clock: ['clk']"; \
-    echo "hints: ['in/stages']"; \
-    echo "budget_wall_s: 1800"; } >job.yaml && \
-  $(EQUIV) --config job.yaml
+MACRO_LIBS = $(ASAP7)/lib/NLDM/fakeram7_256x256.lib $(ASAP7)/lib/NLDM/fakeram7_64x256.lib
+equiv_cmd = cd $(ROOT) && tools/equiv.sh $(1) $(call synth_dir,$(1)) $(EQUIV_DIR)/lanes$(1) $(EQUIV_THREADS) \
+  $(CELL_LIBS) -- $(MACRO_LIBS) -- $(MACRO_PORTS) -- $(RTL_SOURCES)
+
+# $(synth_checks): synthesis and equivalence of each of BUILDS, for the target synth
+synth_checks = $(foreach b,$(BUILDS),$(call check,synth-$(b),$(call synth_cmd,$(b))) \
+  $(call check,equiv-$(b),$(call equiv_cmd,$(b))))
 
 # PLACE AND ROUTE
 # The stock flow with the router in OpenROAD's place, from the synthesized
@@ -100,4 +98,4 @@ equiv_cmd = rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_DIR)/in && cd $(ROOT) && \
 PNR = laypnr
 PNR_DIR = $(BUILD_DIR)/pnr
 pnr_cmd = cd $(ROOT) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-  WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$$(command -v $(PNR)) SYNTH_NETLIST_FILES=$(SYNTH_DIR)/rgl_link.v $(1)
+  WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$$(command -v $(PNR)) SYNTH_NETLIST_FILES=$(call synth_dir,16)/rgl_link.v $(1)

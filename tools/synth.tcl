@@ -14,6 +14,32 @@ foreach group {SIMPLE AO OA INVBUF SEQ} {
 read_liberty $lib_dir/fakeram7_256x256.lib $lib_dir/fakeram7_64x256.lib
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
+# UNITS
+# Every unit that rgl_link instantiates stays a module of its own, with the
+# ports of its text, so that equivalence is proved module by module (equiv.sh).
+set top_file [open rtl/rgl_link.v]
+set top_text [read $top_file]
+close $top_file
+set unit_modules {}
+foreach {match unit} [regexp -all -inline -line {^\s*(rgl_\w+)\s*#\(} $top_text] {
+  lappend unit_modules $unit
+}
+
+# The receive unpacker holds most of the cells and was still undecided after
+# 15 minutes as one equivalence job, so its parts stay modules too. The RAM
+# wrapper is flattened.
+foreach unit {rgl_rx_unpacker} {
+  set unit_file [open rtl/$unit.v]
+  set unit_text [read $unit_file]
+  close $unit_file
+  foreach {match part} [regexp -all -inline -line {^\s*(rgl_\w+)\s+(?:#\(|u_\w+\s*\()} $unit_text] {
+    if {$part ne "rgl_ram_1rw"} {
+      lappend unit_modules $part
+    }
+  }
+}
+set_keep_hierarchy -in_place $unit_modules
+
 # RTL
 set list_file [open rtl/rgl_link.f]
 set words [regsub -all {//[^\n]*} [read $list_file] ""]
@@ -41,16 +67,14 @@ write_netlist $out_dir/rgl_link.v
 
 # REPORTS
 report_design_area > $out_dir/area.rpt
-report_cell_usage >> $out_dir/area.rpt
+report_cell_usage -flat >> $out_dir/area.rpt
 report_checks -path_count 10 -format end > $out_dir/timing.rpt
 report_checks >> $out_dir/timing.rpt
 
 # worst paths ending in each unit, by instance name of the top level
-set top_file [open rtl/rgl_link.v]
-set units [regexp -all -inline {(?:\)|rgl_\w+)\s+(u_\w+)\s*\(} [read $top_file]]
-close $top_file
+set units [regexp -all -inline {(?:\)|rgl_\w+)\s+(u_\w+)\s*\(} $top_text]
 foreach {match unit} $units {
-  set ends [get_cells -quiet $unit.*]
+  set ends [get_cells -quiet $unit/*]
   puts "unit $unit: [llength $ends] cells"
   if {[llength $ends] > 0} {
     report_checks -to $ends -path_count 3 -format end > $out_dir/timing_$unit.rpt
