@@ -29,9 +29,8 @@ TOP_SEED ?= 1
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-# mutant-N: mutants that survive their unit's tests (README, known issues).
 # coverage-points: cover points that no test reaches yet (README, known issues).
-KNOWN_FAIL ?= mutant-1 mutant-3 mutant-13 mutant-26 coverage-points
+KNOWN_FAIL ?= coverage-points
 export KNOWN_FAIL
 
 # MUTANTS
@@ -58,8 +57,9 @@ help:
 	@echo "make formal    the formal proofs of dv/formal"
 	@echo "make coverage  line, branch and cover-point coverage of the unit and top-level tests"
 	@echo "make model     the protocol models (not in CI)"
-	@echo "make synth     synthesis of the large build, reports in build/synth, and its equivalence"
+	@echo "make synth     synthesis of each build ($(BUILDS)), reports in build/synth/lanesN, and its equivalence"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
+	@echo "make mutant-proofs  equivalence proofs of the mutants that survive their tests"
 	@echo "make clean     remove build/"
 	@echo "Each check prints PASS, FAIL or KNOWN and its name; logs are in build/logs."
 
@@ -93,6 +93,11 @@ usim-%:
 top-%:
 	@st=0; $(call check,top-$*,$(call top_test,$*,$(TOP_SEED))) exit $$st
 
+# a top-level test on the small build (not in make test: the small build does
+# not run end to end yet)
+small-%:
+	@st=0; $(call check,small-$*,$(call top_test_small,$*,$(TOP_SEED))) exit $$st
+
 elab:
 	@st=0; $(foreach b,$(BUILDS),$(call check,elab-$(b),$(call elab_cmd,$(b)))) exit $$st
 
@@ -100,8 +105,7 @@ model:
 	@st=0; $(call check,model,$(MAKE) --no-print-directory -C $(ROOT)/model) exit $$st
 
 synth:
-	@st=0; $(call check,synth-16,$(call synth_cmd,16)) \
-	$(call check,equiv-16,$(call equiv_cmd,16)) exit $$st
+	@st=0; $(synth_checks) exit $$st
 
 mutants:
 	@dv/mutants/run.sh $(MUTANT_JOBS) $(MUTANT_UNITS)
@@ -115,3 +119,4 @@ clean:
 
 include dv/cov/coverage.mk
 include dv/formal/formal.mk
+include dv/mutants/proofs.mk
