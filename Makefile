@@ -23,7 +23,8 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   l0p_widths_a l0p_widths_b l0p_idle_slots l0p_crossing l0p_timeouts l0p_corrupt \
   l0p_index_wrap l0p_during_replay l0p_retrain_mid l0p_latency \
   regs_map regs_counters regs_retrain regs_interrupts regs_collisions regs_init_epoch \
-  credits_update_loss
+  credits_update_loss cover_init_link_lost cover_flag_wait_drop cover_sel_queue_full \
+  cover_crossing_same_width
 TOP_SEED ?= 1
 
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.

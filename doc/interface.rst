@@ -1035,7 +1035,9 @@ op         name          meaning                                      fields
   request carries the priority flag. With both flags set the higher width
   wins. Both ends reach the same result from the two requests alone. The link
   changes to the winning width, the end whose request won counts it done, and
-  the other end counts its own request rejected.
+  the other end counts its own request rejected. Two crossing requests for the
+  same width with the same priority flag both win: the link changes once and
+  each end counts its own request done.
 * After the ack, each transmitter announces the flit index at which it
   switches, with the change's epoch bit. The announced index is the index of
   the flit that carries the announcement plus 256/B, where B is the number of
@@ -1063,7 +1065,7 @@ op         name          meaning                                      fields
   state, announcements only while active. The two directions may then differ
   until the next change, and a request for the partner's own width is acked.
 * Outcomes are counted only by the end whose request the change is (the
-  winner of crossing requests). That end counts a completed change in
+  winner of crossing requests, or both ends when both win). That end counts a completed change in
   ``L0P_DONE`` and an abandoned one in ``L0P_ABANDONED``, for every cause of
   the abandon (no answer, a link exit, or retraining), and sets its last
   outcome and ``INT_STATUS`` bit 5 or 6 to match. The partner that acked or

@@ -73,6 +73,10 @@ class rgl_tests extends rgl_env;
       "regs_collisions": test_regs_collisions();
       "regs_init_epoch": test_regs_init_epoch();
       "credits_update_loss": test_credits_update_loss();
+      "cover_init_link_lost": test_cover_init_link_lost();
+      "cover_flag_wait_drop": test_cover_flag_wait_drop();
+      "cover_sel_queue_full": test_cover_sel_queue_full();
+      "cover_crossing_same_width": test_cover_crossing_same_width();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -397,4 +401,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_review.svh"
   `include "rgl_tests_regs.svh"
   `include "rgl_tests_l0p.svh"
+  `include "rgl_tests_cover.svh"
 endclass
