@@ -13,7 +13,8 @@ COV_UNITS ?= $(UNIT_TESTS)
 # The top-level tests that, with the unit runs, reach every point that the
 # other top-level tests reach: traffic with a reset of one end, every kind of
 # channel error and replay, crossing L0p requests and the registers.
-COV_TOP_TESTS ?= reset_a_mid_traffic error_mix l0p_crossing apb_after_reset
+COV_TOP_TESTS ?= reset_a_mid_traffic error_mix l0p_crossing apb_after_reset cover_init_link_lost \
+  cover_sel_queue_full cover_crossing_same_width
 # The simulator runs every seed and build of the units in make test. Under
 # Verilator only the runs that reach points of their own are kept: the top
 # level reaches every point of the large build's FEC, packer and control

@@ -295,7 +295,8 @@ task test_cover_sel_queue_full();
                    err_cnt[0][`RGL_CNT_GBN_RESENDS] - c0[0][`RGL_CNT_GBN_RESENDS]
                    ));
   // the run of bad beats need not start at a flit's first beat
-  cv_expect(err_cnt[1][`RGL_CNT_BAD] - c0[1][`RGL_CNT_BAD] inside {n, n + 1}, $sformatf(
+  cv_expect((err_cnt[1][`RGL_CNT_BAD] - c0[1][`RGL_CNT_BAD] == n) ||
+                (err_cnt[1][`RGL_CNT_BAD] - c0[1][`RGL_CNT_BAD] == n + 1), $sformatf(
             "B counted %0d bad flits, %0d flits' worth of beats were made uncorrectable",
             err_cnt[1][`RGL_CNT_BAD] - c0[1][`RGL_CNT_BAD],
             n
