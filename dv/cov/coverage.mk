@@ -12,7 +12,9 @@ override COV_DIR := $(abspath $(COV_DIR))
 COV_UNITS ?= $(UNIT_TESTS)
 # The top-level tests that, with the unit runs, reach every point that the
 # other top-level tests reach: traffic with a reset of one end, every kind of
-# channel error and replay, crossing L0p requests and the registers.
+# channel error and replay, crossing L0p requests and the registers, and the
+# directed tests of link loss in init, a full resend queue and crossing
+# requests for one width.
 COV_TOP_TESTS ?= reset_a_mid_traffic error_mix l0p_crossing apb_after_reset cover_init_link_lost \
   cover_sel_queue_full cover_crossing_same_width
 # The simulator runs every seed and build of the units in make test. Under
