@@ -32,22 +32,9 @@ module rgl_width_arm #(
     output wire [       LANES-1:0] rx_lanes
 );
 
-  localparam WIDTHS = (LANES >= 8) ? 4 : ((LANES >= 4) ? 3 : 2);
+  `include "rgl_width.vh"
+
   localparam FW = `RGL_FIDX_W;
-
-  function legal;
-    input [`RGL_WIDTH_W-1:0] code;
-    begin
-      legal = ({30'd0, code} < WIDTHS);
-    end
-  endfunction
-
-  function [LANES-1:0] lane_mask;
-    input [`RGL_WIDTH_W-1:0] code;
-    begin
-      lane_mask = {LANES{1'b1}} >> (LANES - (LANES >> code));
-    end
-  endfunction
 
   reg armed_reg;
   reg armed_next;

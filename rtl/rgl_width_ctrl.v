@@ -59,7 +59,8 @@ module rgl_width_ctrl #(
     output wire                    ev_l0p_abandoned
 );
 
-  localparam WIDTHS = (LANES >= 8) ? 4 : ((LANES >= 4) ? 3 : 2);
+  `include "rgl_width.vh"
+
   localparam FW = `RGL_FIDX_W;
 
   // change states
@@ -81,20 +82,6 @@ module rgl_width_ctrl #(
   localparam [2:0] MT_ANNOUNCE = 3'd3;
   localparam [2:0] MT_WAKE = 3'd4;
   localparam [2:0] MT_REQUEST = 3'd5;
-
-  function legal;
-    input [`RGL_WIDTH_W-1:0] code;
-    begin
-      legal = ({30'd0, code} < WIDTHS);
-    end
-  endfunction
-
-  function [LANES-1:0] lane_mask;
-    input [`RGL_WIDTH_W-1:0] code;
-    begin
-      lane_mask = {LANES{1'b1}} >> (LANES - (LANES >> code));
-    end
-  endfunction
 
   // Crossing requests: the wider wins unless only the narrower carries the priority flag.
   function [`RGL_WIDTH_W-1:0] resolve;

@@ -35,12 +35,7 @@ module rgl_width_frame #(
   localparam [FW-1:0] LEAD_CYCLES = 10'd256;
   localparam integer LOG_BEATS_FULL = $clog2(BEATS_FULL_I);
 
-  function [LANES-1:0] lane_mask;
-    input [`RGL_WIDTH_W-1:0] code;
-    begin
-      lane_mask = {LANES{1'b1}} >> (LANES - (LANES >> code));
-    end
-  endfunction
+  `include "rgl_width.vh"
 
   reg run_reg;
   reg [3:0] share_reg;
