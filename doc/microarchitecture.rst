@@ -229,18 +229,99 @@ cycle. ``rgl_link`` gathers them into the counter vector of the registers.
 Small build beat datapath
 -------------------------
 
-On the small build the FEC and CRC work on 64-byte beats, in
-``rgl_tx_beat_protect`` and ``rgl_rx_beat_fec``. Beat *b* (0 to 3) is flit
-bytes 64b to 64b+63, and beat byte *o* lies in interleave (b + o) mod 3,
-because 64 is 1 mod 3. The bytes of one residue class of *o* therefore share an
-interleave within a beat, so each unit has one constant tree per class that
-serves every beat, and only the interleave that a class feeds changes with
-*b*. The two units are tested alone (``make -C dv/unit/fec test-sim``).
-``rgl_tx_protect``, ``rgl_rx_fec``, the replay rows, the lane striper, the
-sequencer and the unpacker still handle whole flits, and the interface below is
-what they must present and take once they change to beats.
+The small build moves every flit as four 64-byte beats, one per cycle at
+x4, and no unit of the small build holds a whole flit in one register, reads
+a flit in one access or computes over all 256 bytes at once. Beat *b* (0 to 3)
+is flit bytes 64b to 64b+63, that is flit words 16b to 16b+15, so beat 3
+holds payload words 48 to 58 followed by the link payload, the CRC and the
+parity. The large build keeps its one-flit-per-cycle datapath, and each unit
+chooses its datapath from ``LANES``.
 
-Both units take beats with ``s_beat_valid`` and ``s_beat_index`` in order,
+Beat byte *o* of beat *b* lies in interleave (b + o) mod 3, because 64 is
+1 mod 3. The bytes of one residue class of *o* therefore share an interleave
+within a beat, so ``rgl_tx_beat_protect`` and ``rgl_rx_beat_fec`` have one
+constant tree per class that serves every beat, and only the interleave that
+a class feeds changes with *b*.
+
+We keep the control of every unit as it is on the large build. The slot
+scheduler, the link payload, the sequencer's decisions, flow control and
+width control act once per flit, at the same cycle names (T1 of a slot's
+first share, R4 of a received flit). Only the data moves in beats.
+
+Transmit beats
+~~~~~~~~~~~~~~
+
+* The packer places each share into a beat register of 16 words at word
+  offset 4Wk mod 16 (a share is the whole beat at x4, half of it at x2 and a
+  quarter at x1), and presents that register in T2 with the share index and
+  a flag on the share that completes the beat. The used-word count is
+  presented with the flit's last share, as on the large build.
+* The replay unit keeps four rows per flit, row (sequence number mod 64) x 4
+  + b for beat *b*, one 512-bit beat each, plus the flit's used-word count.
+  A new flit writes beat *b* in T2 of the share that completes it. A resent
+  flit reads beat *b* so that it reaches the protect stage in the same
+  cycle that a new beat would. The side store keeps two flits, each as four
+  beats in flops, and a selective resend copies each beat as it is read.
+  Rows store no CRC or parity terms, because the beat protect unit
+  recomputes both for every flit.
+* Tx protect assembles the link payload as on the large build and inserts it
+  into beat 3. ``rgl_tx_beat_protect`` takes the beat in T2 of the share that
+  completes it, so the link payload must be in beat 3 by that cycle, and
+  presents the protected beat in T3.
+* The lane striper registers share *k* of the protected beat into
+  ``phy_tx_data`` at the cycle that makes the beat leave exactly 6 cycles
+  after its share cycle.
+
+Receive beats
+~~~~~~~~~~~~~
+
+* The lane striper assembles 64-byte beats from 1, 2 or 4 PHY beats and
+  presents them in order to ``rgl_rx_beat_fec``, with beat 3 in R1. Its beat
+  and flit counters restart as on the large build.
+* ``rgl_rx_beat_fec`` presents the corrected beats in R2 to R5, one per
+  cycle, and ``good`` and ``lp`` in R4, at every width (ports below).
+* The sequencer passes beats to the unpacker as four beats in consecutive
+  cycles, ``sq_upk_valid`` with ``sq_upk_beat`` (0 to 3) and the flit's
+  used-word count, starting in R2. ``sq_upk_deliver`` comes in R4 for the
+  flit whose beat 0 came in R2, as on the large build. A released flit
+  takes the place of an arrival in the same four cycles. The hold buffer
+  has four rows per slot in two banks by sequence parity, so a hold write
+  of four beats and a release read of four beats proceed together; a write
+  that meets a read of its bank waits in a delay register of four beats.
+* The unpacker parses one beat per cycle. Beat *b* of a flit is decoded in
+  R3 + b, and its carry walk, which needs the exit carry of beat *b* - 1 and
+  the deliver decision, runs in R4 + b. The formatter packs the beat's
+  words into two segments in R5 + b, and the client beat is on ``m_rx`` in
+  R6 + b. So the first word of a flit delivered on arrival leaves in R6, as
+  required, and a flit takes four cycles on ``m_rx`` at most. The ring takes
+  16-word beats instead of 59-word flits, and its read side and formatter are
+  those of the large build with two segments.
+
+Memories
+~~~~~~~~
+
+===============  =========================  ================================
+array            rows x bits                macros
+===============  =========================  ================================
+replay rows      256 x 512                  2 of 256 x 256
+hold buffer      2 banks of 128 x 512       4 of 256 x 256, half the rows used
+receive ring     as the large build, lines  by ``rgl_ram_1rw``
+                 of 16 words
+===============  =========================  ================================
+
+Latency at every width
+~~~~~~~~~~~~~~~~~~~~~~
+
+Transmit share *k* leaves 6 cycles after its share cycle, so a packet placed
+in T1 leaves in T7 at x4, x2 and x1. At x2 and x1 a beat is complete only
+after its last share, so the striper takes the first shares of a beat from
+the packer's beat register (or the row read) before the protected beat
+exists, and only beat 3's last share waits for the CRC and parity. Receive
+beats come in R2 to R5 at every width, so the receive side meets 6 cycles
+after the last beat at x4, x2 and x1 without a width-dependent path.
+
+The FEC units are tested alone (``make -C dv/unit/fec test-sim``) and take
+beats with ``s_beat_valid`` and ``s_beat_index`` in order,
 0 to 3, at most one per cycle, with any gap between beats (none at x4, one
 cycle at x2, three at x1). A flit may be cut short, and the next one then
 starts at beat 0, which restarts the accumulators; after reset the first beat

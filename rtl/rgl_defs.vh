@@ -17,6 +17,12 @@
 `define RGL_SEG_WORDS 8                 // client segment, 32 bytes
 `define RGL_SEG_BITS 256
 
+// SMALL BUILD BEATS, four 64-byte beats per flit
+`define RGL_BEATS 4
+`define RGL_BEAT_WORDS 16
+`define RGL_BEAT_BITS 512
+`define RGL_BEAT_W 2                    // beat index
+
 // FEC
 // GF(2^8) with x^8 + x^4 + x^3 + x^2 + 1, generator roots alpha^0 and alpha^1
 `define RGL_GF_POLY 9'h11d
