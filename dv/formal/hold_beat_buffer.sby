@@ -1,0 +1,18 @@
+# Small build's hold buffer, 4 slots of four beats of 2 bits: a release returns each beat's last hold write before it, whatever the clashes with the delay register. Bounded (BMC), depth 18 cycles from reset, no induction; the unbounded proof (abc pdr) was still open after 270 s.
+[options]
+mode bmc
+depth 18
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I rtl --top rgl_hold_beat_buffer_formal rtl/rgl_ram_1rw.v rtl/rgl_hold_beat_buffer.v dv/formal/rgl_hold_beat_buffer_formal.sv
+prep -top rgl_hold_beat_buffer_formal
+memory_map
+
+[files]
+rtl/rgl_defs.vh rtl/rgl_defs.vh
+rtl/rgl_ram_1rw.v rtl/rgl_ram_1rw.v
+rtl/rgl_hold_beat_buffer.v rtl/rgl_hold_beat_buffer.v
+dv/formal/rgl_hold_beat_buffer_formal.sv dv/formal/rgl_hold_beat_buffer_formal.sv
