@@ -22,8 +22,9 @@ module rgl_lane_stripe #(
     input  wire                            phy_rx_valid,
     input  wire [        `RGL_WIDTH_W-1:0] rx_width,
     input  wire                            rx_switch,
-    output wire [      `RGL_FLIT_BITS-1:0] rx_flit,        // R1
+    output wire [LANES*`RGL_LANE_BITS-1:0] rx_flit,        // R1, a 64-byte beat on the small build
     output wire                            rx_flit_valid,
+    output wire [         `RGL_BEAT_W-1:0] rx_beat,
     output wire [         `RGL_FIDX_W-1:0] rx_flit_index,
     output wire [         `RGL_FIDX_W-1:0] tx_flit_index
 );
@@ -196,14 +197,27 @@ module rgl_lane_stripe #(
   end
 
   // RECEIVE ASSEMBLY
-  // Each flit byte is loaded from its fixed lane and position for the beat width in use.
-  reg [`RGL_FLIT_BITS-1:0] assembly_reg;
-  reg [`RGL_FLIT_BITS-1:0] assembly_next;
-  reg [`RGL_FLIT_BITS-1:0] rx_flit_reg;
+  // The large build assembles whole flits and the small build 64-byte beats, both the size of
+  // a full-width PHY beat. Each byte is loaded from its fixed lane and position for the width
+  // in use, when the PHY beat index within the assembled unit matches.
+  localparam ASM_BYTES = PHY_BITS / 8;
+  localparam FLIT_ASM = ASM_BYTES == `RGL_FLIT_BYTES;
+
+  // the 64-byte beat of the flit and whether this PHY beat completes it
+  wire [3:0] part_mask = (4'd1 << beat_width) - 4'd1;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [3:0] unit_index = beat_index >> beat_width;  // at most 3 on the small build
+  // verilator lint_on UNUSEDSIGNAL
+  wire unit_end = FLIT_ASM ? flit_end : beat_in & ((beat_index & part_mask) == part_mask);
+
+  reg [PHY_BITS-1:0] assembly_reg;
+  reg [PHY_BITS-1:0] assembly_next;
+  reg [PHY_BITS-1:0] rx_flit_reg;
+  reg [`RGL_BEAT_W-1:0] rx_beat_reg;
 
   genvar gi;
   generate
-    for (gi = 0; gi < `RGL_FLIT_BYTES; gi = gi + 1) begin : g_rx_byte
+    for (gi = 0; gi < ASM_BYTES; gi = gi + 1) begin : g_rx_byte
       wire [  WIDTHS-1:0] hit;
       wire [8*WIDTHS-1:0] source;
       for (gw = 0; gw < WIDTHS; gw = gw + 1) begin : g_width
@@ -211,7 +225,8 @@ module rgl_lane_stripe #(
         localparam BEAT_BYTES = LANE_BYTES * W;
         localparam J = gi % BEAT_BYTES;
         localparam integer BEAT = gi / BEAT_BYTES;
-        assign hit[gw] = (beat_width == gw) && (beat_index == BEAT[3:0]);
+        localparam [3:0] PART_MASK = FLIT_ASM ? 4'hf : (4'd1 << gw) - 4'd1;
+        assign hit[gw] = (beat_width == gw) && ((beat_index & PART_MASK) == BEAT[3:0]);
         assign source[gw*8+:8] = phy_rx_data[(J%W)*`RGL_LANE_BITS+(J/W)*8+:8];
       end
       reg [7:0] value;
@@ -228,15 +243,19 @@ module rgl_lane_stripe #(
 
   always @(posedge clk) begin
     assembly_reg <= assembly_next;
-    if (flit_end) rx_flit_reg <= assembly_next;
+    if (unit_end) rx_flit_reg <= assembly_next;
   end
 
+  // The flit index moves with the flit's last beat, so it names the flit on rx_flit in R1 on
+  // both builds.
   always @(posedge clk) begin
     if (!rst_n || !phy_ready) begin
       rx_valid_reg <= 1'b0;
+      rx_beat_reg  <= {`RGL_BEAT_W{1'b0}};
       rx_index_reg <= {`RGL_FIDX_W{1'b0}};
     end else begin
-      rx_valid_reg <= flit_end;
+      rx_valid_reg <= unit_end;
+      if (unit_end) rx_beat_reg <= FLIT_ASM ? {`RGL_BEAT_W{1'b0}} : unit_index[`RGL_BEAT_W-1:0];
       if (flit_end) rx_index_reg <= flit_start ? this_start_index : flit_index_reg;
     end
   end
@@ -246,6 +265,7 @@ module rgl_lane_stripe #(
   assign phy_tx_valid = phy_tx_valid_reg;
   assign rx_flit = rx_flit_reg;
   assign rx_flit_valid = rx_valid_reg;
+  assign rx_beat = rx_beat_reg;
   assign rx_flit_index = rx_index_reg;
   assign tx_flit_index = tx_index_reg;
 

@@ -17,8 +17,10 @@ rtl/rgl_width_frame.v
 rtl/rgl_width_msg.v
 rtl/rgl_width_arm.v
 rtl/rgl_width_ctrl.v
+rtl/rgl_rx_flit_fec.v
 rtl/rgl_rx_fec.v
 rtl/rgl_hold_buffer.v
+rtl/rgl_hold_beat_buffer.v
 rtl/rgl_rx_sequencer.v
 rtl/rgl_rx_parse.v
 rtl/rgl_rx_compact.v

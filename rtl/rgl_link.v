@@ -126,14 +126,22 @@ module rgl_link #(
   wire                   tp_ev_tx_flit;
   wire                   tp_ev_tx_nop;
 
+  // RECEIVE WIDTHS
+  // A flit reaches the FEC whole on the large build and in 64-byte beats on the small build,
+  // and goes on from there as its payload words or as beats.
+  localparam RX_BITS = LANES * `RGL_LANE_BITS;
+  localparam RX_WORDS_BITS = (LANES >= 16) ? `RGL_PAY_BITS : `RGL_BEAT_BITS;
+
   // LANE STRIPE, receive side
-  wire [`RGL_FLIT_BITS-1:0] ls_rx_flit;          // R1
+  wire [RX_BITS-1:0]     ls_rx_flit;             // R1, beat 3 on the small build
   wire                   ls_rx_flit_valid;
+  wire [`RGL_BEAT_W-1:0] ls_rx_beat;
   wire [`RGL_FIDX_W-1:0] ls_rx_flit_index;
   wire [`RGL_FIDX_W-1:0] ls_tx_flit_index;
 
   // RX FEC
-  wire [`RGL_PAY_BITS-1:0] fe_flit_words;        // R2, corrected
+  wire [RX_WORDS_BITS-1:0] fe_flit_words;        // R2, corrected, beat b in R2+b
+  wire [`RGL_BEAT_W-1:0] fe_flit_beat;
   wire [`RGL_COUNT_W-1:0] fe_flit_count;
   wire                   fe_flit_valid;
   wire                   fe_lp_valid;            // R4, a flit was checked
@@ -143,8 +151,9 @@ module rgl_link #(
   wire                   fe_ev_bad;
 
   // SEQUENCER
-  wire                   sq_upk_valid;           // R2
-  wire [`RGL_PAY_BITS-1:0] sq_upk_words;
+  wire                   sq_upk_valid;           // R2, a beat a cycle on the small build
+  wire [RX_WORDS_BITS-1:0] sq_upk_words;
+  wire [`RGL_BEAT_W-1:0] sq_upk_beat;
   wire [`RGL_COUNT_W-1:0] sq_upk_count;
   wire                   sq_upk_deliver;         // R4, for the flit given at R2
   wire [`RGL_SEQ_W-1:0]  sq_ack;
@@ -345,6 +354,7 @@ module rgl_link #(
       .rx_switch        (wc_rx_switch),
       .rx_flit          (ls_rx_flit),
       .rx_flit_valid    (ls_rx_flit_valid),
+      .rx_beat          (ls_rx_beat),
       .rx_flit_index    (ls_rx_flit_index),
       .tx_flit_index    (ls_tx_flit_index)
   );
@@ -396,7 +406,9 @@ module rgl_link #(
       .link_reset       (fc_link_reset),
       .rx_flit          (ls_rx_flit),
       .rx_flit_valid    (ls_rx_flit_valid),
+      .rx_beat          (ls_rx_beat),
       .flit_words       (fe_flit_words),
+      .flit_beat        (fe_flit_beat),
       .flit_count       (fe_flit_count),
       .flit_valid       (fe_flit_valid),
       .lp_valid         (fe_lp_valid),
@@ -417,6 +429,7 @@ module rgl_link #(
       .nak_retry        (rg_nak_retry),
       .held_repeat      (rg_held_repeat),
       .fe_flit_words    (fe_flit_words),
+      .fe_flit_beat     (fe_flit_beat),
       .fe_flit_count    (fe_flit_count),
       .fe_flit_valid    (fe_flit_valid),
       .fe_lp_valid      (fe_lp_valid),
@@ -424,6 +437,7 @@ module rgl_link #(
       .fe_lp            (fe_lp),
       .upk_valid        (sq_upk_valid),
       .upk_words        (sq_upk_words),
+      .upk_beat         (sq_upk_beat),
       .upk_count        (sq_upk_count),
       .upk_deliver      (sq_upk_deliver),
       .ack_seq          (sq_ack),
@@ -437,6 +451,16 @@ module rgl_link #(
       .ev_rx_flit       (sq_ev_rx_flit)
   );
 
+  // The unpacker still takes whole flits on both builds. Until it takes beats, the small
+  // build's beats reach it in the low words, so that build elaborates but does not unpack.
+  localparam UPK_WIDE_BITS = `RGL_PAY_BITS + RX_WORDS_BITS;
+  wire [UPK_WIDE_BITS-1:0] upk_wide_words = {{`RGL_PAY_BITS{1'b0}}, sq_upk_words};
+  wire [`RGL_PAY_BITS-1:0] upk_in_words = upk_wide_words[`RGL_PAY_BITS-1:0];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [`RGL_BEAT_W-1:0] unused_upk_beat = sq_upk_beat;
+  wire [UPK_WIDE_BITS-1:`RGL_PAY_BITS] unused_upk_wide = upk_wide_words[UPK_WIDE_BITS-1:`RGL_PAY_BITS];
+  // verilator lint_on UNUSEDSIGNAL
+
   rgl_rx_unpacker #(
       .LANES(LANES)
   ) u_rx_unpacker (
@@ -445,7 +469,7 @@ module rgl_link #(
       .link_active      (fc_link_active),
       .link_reset       (fc_link_reset),
       .in_valid         (sq_upk_valid),
-      .in_words         (sq_upk_words),
+      .in_words         (upk_in_words),
       .in_count         (sq_upk_count),
       .in_deliver       (sq_upk_deliver),
       .m_rx_valid       (m_rx_valid),

@@ -14,19 +14,21 @@ module rgl_rx_sequencer #(
     input wire [           15:0] nak_retry,
     input wire [            7:0] held_repeat,
 
-    // FEC, R2 and R4
-    input wire [`RGL_PAY_BITS-1:0] fe_flit_words,
-    input wire [ `RGL_COUNT_W-1:0] fe_flit_count,
-    input wire                     fe_flit_valid,
-    input wire                     fe_lp_valid,
-    input wire                     fe_good,
-    input wire [    `RGL_LP_W-1:0] fe_lp,
+    // FEC, R2 and R4, a beat a cycle from R2 on the small build
+    input wire [(LANES >= 16 ? `RGL_PAY_BITS : `RGL_BEAT_BITS)-1:0] fe_flit_words,
+    input wire [                                   `RGL_BEAT_W-1:0] fe_flit_beat,
+    input wire [                                  `RGL_COUNT_W-1:0] fe_flit_count,
+    input wire                                                      fe_flit_valid,
+    input wire                                                      fe_lp_valid,
+    input wire                                                      fe_good,
+    input wire [                                     `RGL_LP_W-1:0] fe_lp,
 
-    // UNPACKER, R2 and R4
-    output wire                     upk_valid,
-    output wire [`RGL_PAY_BITS-1:0] upk_words,
-    output wire [ `RGL_COUNT_W-1:0] upk_count,
-    output wire                     upk_deliver,
+    // UNPACKER, R2 and R4, a beat a cycle from R2 on the small build
+    output wire                                                      upk_valid,
+    output wire [(LANES >= 16 ? `RGL_PAY_BITS : `RGL_BEAT_BITS)-1:0] upk_words,
+    output wire [                                   `RGL_BEAT_W-1:0] upk_beat,
+    output wire [                                  `RGL_COUNT_W-1:0] upk_count,
+    output wire                                                      upk_deliver,
 
     // LINK PAYLOAD
     output wire [`RGL_SEQ_W-1:0] ack_seq,
@@ -44,7 +46,8 @@ module rgl_rx_sequencer #(
   localparam SLOTS = (LANES >= 16) ? 256 : 64;
   localparam SLOT_W = (LANES >= 16) ? 8 : 6;
   localparam SEQ_W = `RGL_SEQ_W;
-  localparam DATA_W = `RGL_PAY_BITS + `RGL_COUNT_W;
+  // a hold row: the flit and its count, or one beat on the small build
+  localparam DATA_W = (LANES >= 16) ? `RGL_PAY_BITS + `RGL_COUNT_W : `RGL_BEAT_BITS;
   localparam [SEQ_W-1:0] SLOTS_SEQ = SLOTS;
   localparam [SEQ_W:0] SLOTS_COUNT = SLOTS;
 
@@ -74,7 +77,9 @@ module rgl_rx_sequencer #(
   // BUSY, registered
   // While anything is held or a release is in flight, the unpacker input
   // takes releases and every good arrival goes to its slot.
-  wire busy = (held_reg != {(SEQ_W + 1) {1'b0}}) | rd_r2_reg | rel_r3_reg | rel_r4_reg;
+  wire arrival;  // first beat of an arrival from the FEC, R2
+  wire rel_beats;  // small build: a release beat is on the unpacker input
+  wire busy = (held_reg != {(SEQ_W + 1) {1'b0}}) | rd_r2_reg | rel_r3_reg | rel_r4_reg | rel_beats;
 
   // RELEASE READ
   wire [SLOT_W-1:0] rel_slot = rel_reg[SLOT_W-1:0];
@@ -85,11 +90,7 @@ module rgl_rx_sequencer #(
 
   // R2 UNPACKER INPUT
   wire [DATA_W-1:0] hold_rdata;
-  wire shown_r2 = active & fe_flit_valid & ~rd_r2_reg & ~busy;
-
-  assign upk_valid = active & (rd_r2_reg | fe_flit_valid);
-  assign upk_words = rd_r2_reg ? hold_rdata[`RGL_PAY_BITS-1:0] : fe_flit_words;
-  assign upk_count = rd_r2_reg ? hold_rdata[`RGL_PAY_BITS+:`RGL_COUNT_W] : fe_flit_count;
+  wire shown_r2 = active & arrival & ~rd_r2_reg & ~busy;
 
   // R4 DECISION
   wire [`RGL_COUNT_W-1:0] lp_count = fe_lp[`RGL_LP_COUNT];
@@ -124,23 +125,119 @@ module rgl_rx_sequencer #(
   assign upk_deliver = active & (rel_r4_reg | deliver_now);
   assign ack_seq = commit_reg;
 
-  // HOLD BUFFER
-  rgl_hold_buffer #(
-      .WIDTH (DATA_W),
-      .SLOTS (SLOTS),
-      .SLOT_W(SLOT_W)
-  ) u_hold (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (link_reset),
-      .rd_ready(rd_ready),
-      .rd_valid(rd_issue),
-      .rd_slot (rel_slot),
-      .rd_data (hold_rdata),
-      .wr_valid(hold),
-      .wr_slot (slot),
-      .wr_data (data_r4_reg)
-  );
+  // HOLD BUFFER AND UNPACKER INPUT
+  generate
+    if (LANES >= 16) begin : g_flit
+      // The whole flit comes in one beat, always beat 0.
+      // verilator lint_off UNUSEDSIGNAL
+      wire [`RGL_BEAT_W-1:0] unused_beat = fe_flit_beat;
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign arrival = fe_flit_valid;
+      assign rel_beats = 1'b0;
+      assign upk_valid = active & (rd_r2_reg | fe_flit_valid);
+      assign upk_words = rd_r2_reg ? hold_rdata[`RGL_PAY_BITS-1:0] : fe_flit_words;
+      assign upk_count = rd_r2_reg ? hold_rdata[`RGL_PAY_BITS+:`RGL_COUNT_W] : fe_flit_count;
+      assign upk_beat = {`RGL_BEAT_W{1'b0}};
+
+      always @(posedge clk) begin
+        if (fe_flit_valid) data_r3_reg <= {fe_flit_count, fe_flit_words};
+        data_r4_reg <= data_r3_reg;
+      end
+
+      rgl_hold_buffer #(
+          .WIDTH (DATA_W),
+          .SLOTS (SLOTS),
+          .SLOT_W(SLOT_W)
+      ) u_hold (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .clear   (link_reset),
+          .rd_ready(rd_ready),
+          .rd_valid(rd_issue),
+          .rd_slot (rel_slot),
+          .rd_data (hold_rdata),
+          .wr_valid(hold),
+          .wr_slot (slot),
+          .wr_data (data_r4_reg)
+      );
+    end else begin : g_beat
+      // WINDOWS OF BEATS
+      // A flit goes to the unpacker as a window of beats in consecutive cycles, from its first
+      // beat in R2 up to beat 3. An arrival's window is the one the FEC presents. A hold writes
+      // the window's beats two cycles later, from R4, and a release reads the same window back.
+      localparam integer LAST_BEAT_I = `RGL_BEATS - 1;
+      localparam [`RGL_BEAT_W-1:0] LAST_BEAT = LAST_BEAT_I[`RGL_BEAT_W-1:0];
+      localparam INFO_W = `RGL_COUNT_W + `RGL_BEAT_W;
+
+      reg fe_more_reg;  // the FEC's window goes on
+      reg shown_more_reg;  // the shown arrival's window goes on
+      reg rel_on_reg;  // a release beat is on the unpacker input
+      reg [`RGL_BEAT_W-1:0] rel_beat_reg;
+      reg [`RGL_COUNT_W-1:0] rel_count_reg;
+      reg [`RGL_BEAT_W-1:0] beat_r3_reg;
+      reg [`RGL_BEAT_W-1:0] beat_r4_reg;
+      reg [INFO_W-1:0] info_reg[0:SLOTS-1];  // count and first beat of each slot's flit
+
+      wire fe_last = fe_flit_beat == LAST_BEAT;
+      wire shown_beat = fe_flit_valid & (shown_r2 | shown_more_reg);
+      wire [INFO_W-1:0] rel_info = info_reg[rel_slot];
+
+      assign arrival = fe_flit_valid & ~fe_more_reg;
+      assign rel_beats = rel_on_reg;
+      assign upk_valid = active & (rel_on_reg | shown_beat);
+      assign upk_words = rel_on_reg ? hold_rdata : fe_flit_words;
+      assign upk_beat = rel_on_reg ? rel_beat_reg : fe_flit_beat;
+      assign upk_count = rel_on_reg ? rel_count_reg : fe_flit_count;
+
+      always @(posedge clk) begin
+        if (!rst_n || link_reset) begin
+          fe_more_reg <= 1'b0;
+          shown_more_reg <= 1'b0;
+          rel_on_reg <= 1'b0;
+        end else begin
+          fe_more_reg <= fe_flit_valid & ~fe_last;
+          shown_more_reg <= shown_beat & ~fe_last;
+          if (rd_issue) rel_on_reg <= 1'b1;
+          else if (rel_beat_reg == LAST_BEAT) rel_on_reg <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rd_issue) begin
+          rel_beat_reg  <= rel_info[`RGL_BEAT_W-1:0];
+          rel_count_reg <= rel_info[INFO_W-1:`RGL_BEAT_W];
+        end else if (rel_on_reg) begin
+          rel_beat_reg <= rel_beat_reg + 1'b1;
+        end
+        if (fe_flit_valid) begin
+          data_r3_reg <= fe_flit_words;
+          beat_r3_reg <= fe_flit_beat;
+        end
+        data_r4_reg <= data_r3_reg;
+        beat_r4_reg <= beat_r3_reg;
+        if (hold) info_reg[slot] <= {fe_flit_count, beat_r4_reg};
+      end
+
+      rgl_hold_beat_buffer #(
+          .WIDTH (DATA_W),
+          .SLOT_W(SLOT_W)
+      ) u_hold (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .clear   (link_reset),
+          .rd_ready(rd_ready),
+          .rd_valid(rd_issue),
+          .rd_slot (rel_slot),
+          .rd_beat (rel_info[`RGL_BEAT_W-1:0]),
+          .rd_data (hold_rdata),
+          .wr_valid(hold),
+          .wr_slot (slot),
+          .wr_beat (beat_r4_reg),
+          .wr_data (data_r4_reg)
+      );
+    end
+  endgenerate
 
   // NAK STATE
   reg [SEQ_W-1:0] nak_ptr_reg;  // next number to consider for a selective nak
@@ -292,7 +389,7 @@ module rgl_rx_sequencer #(
       rd_r2_reg <= rd_issue;
       rel_r3_reg <= rd_r2_reg;
       rel_r4_reg <= rel_r3_reg;
-      arr_r3_reg <= fe_flit_valid;
+      arr_r3_reg <= arrival;
       arr_r4_reg <= arr_r3_reg;
       shown_r3_reg <= shown_r2;
       shown_r4_reg <= shown_r3_reg;
@@ -344,8 +441,6 @@ module rgl_rx_sequencer #(
 
   always @(posedge clk) begin
     if (hold) slot_seq_reg[slot] <= seq;
-    if (fe_flit_valid) data_r3_reg <= {fe_flit_count, fe_flit_words};
-    data_r4_reg <= data_r3_reg;
     if (load_gbn) msg_reg <= nak_msg_gbn;
     else if (load_sel) msg_reg <= nak_msg_sel;
     else if (load_held) msg_reg <= held_msg;

@@ -14,8 +14,13 @@ module rgl_lane_stripe_checker #(
     input logic                            phy_tx_valid,
     input logic                            phy_rx_valid,
     input logic                            rx_flit_valid,
+    input logic [         `RGL_BEAT_W-1:0] rx_beat,
     input logic [         `RGL_FIDX_W-1:0] rx_flit_index
 );
+
+  // a flit is whole on the large build and four beats on the small build
+  localparam int Beats = `RGL_FLIT_BITS / (LANES * `RGL_LANE_BITS);
+  wire rx_flit_done = rx_flit_valid && rx_beat == `RGL_BEAT_W'(Beats - 1);
 
   // TRANSMIT
   a_valid_follows :
@@ -44,13 +49,13 @@ module rgl_lane_stripe_checker #(
       phy_rx_valid && phy_ready
   ));
 
-  // Flit indices count up from zero after each restart.
+  // Flit indices count up from zero after each restart, one step with each flit's last beat.
   logic restarted;
   logic [`RGL_FIDX_W-1:0] last_index;
   always_ff @(posedge clk) begin
     if (!rst_n || !phy_ready) begin
       restarted <= 1'b1;
-    end else if (rx_flit_valid) begin
+    end else if (rx_flit_done) begin
       restarted  <= 1'b0;
       last_index <= rx_flit_index;
     end
@@ -58,7 +63,25 @@ module rgl_lane_stripe_checker #(
 
   a_index_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_flit_valid |-> rx_flit_index == (restarted ? '0 : last_index + 1'b1));
+      rx_flit_done |-> rx_flit_index == (restarted ? '0 : last_index + 1'b1));
+
+  // Beats of a flit come in order, the first after each restart being beat 0.
+  logic beat_open;
+  logic [`RGL_BEAT_W-1:0] next_beat;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !phy_ready) begin
+      beat_open <= 1'b0;
+      next_beat <= '0;
+    end else if (rx_flit_valid) begin
+      beat_open <= !rx_flit_done;
+      next_beat <= rx_flit_done ? '0 : rx_beat + 1'b1;
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_flit_valid |-> rx_beat == (beat_open ? next_beat : '0))
+  else $error("beat %0d presented out of order", rx_beat);
 
 endmodule
 
@@ -74,5 +97,6 @@ bind rgl_lane_stripe rgl_lane_stripe_checker #(
     .phy_tx_valid (phy_tx_valid),
     .phy_rx_valid (phy_rx_valid),
     .rx_flit_valid(rx_flit_valid),
+    .rx_beat      (rx_beat),
     .rx_flit_index(rx_flit_index)
 );

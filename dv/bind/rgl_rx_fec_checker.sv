@@ -50,7 +50,7 @@ module rgl_rx_fec_checker (
 
 endmodule
 
-bind rgl_rx_fec rgl_rx_fec_checker u_rx_fec_checker (
+bind rgl_rx_flit_fec rgl_rx_fec_checker u_rx_fec_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .rx_flit_valid(rx_flit_valid),

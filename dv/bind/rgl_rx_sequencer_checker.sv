@@ -16,9 +16,6 @@ module rgl_rx_sequencer_checker #(
     input logic                  deliver_now,
     input logic                  hold,
     input logic [    SLOT_W-1:0] slot,
-    input logic                  dly_valid,
-    input logic                  dly_bank,
-    input logic                  wr_park,
     input logic                  upk_deliver,
     input logic                  upk_valid,
     input logic [`RGL_SEQ_W-1:0] seq,
@@ -65,15 +62,6 @@ module rgl_rx_sequencer_checker #(
   a_hold_empty_slot :
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> !slot_valid_reg[slot])
   else $error("flit held into a valid slot");
-
-  // the parked write drains every cycle, so a hold write always finds room
-  a_parked_drains :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) dly_valid && !wr_park |=> !dly_valid)
-  else $error("parked hold write did not drain");
-
-  a_read_not_parked_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_issue && dly_valid |-> rel_reg[0] != dly_bank)
-  else $error("release read on the bank of the parked write");
 
   // RELEASE IN ORDER
   // A release read of number n is delivered three cycles later, as number n.
@@ -182,9 +170,6 @@ bind rgl_rx_sequencer rgl_rx_sequencer_checker #(
     .deliver_now   (deliver_now),
     .hold          (hold),
     .slot          (slot),
-    .dly_valid     (u_hold.dly_valid_reg),
-    .dly_bank      (u_hold.dly_slot_reg[0]),
-    .wr_park       (u_hold.wr_park),
     .upk_deliver   (upk_deliver),
     .upk_valid     (upk_valid),
     .seq           (seq),

@@ -89,7 +89,7 @@ module rgl_cover_rx_fec #(
 
 endmodule
 
-bind rgl_rx_fec rgl_cover_rx_fec #(
+bind rgl_rx_flit_fec rgl_cover_rx_fec #(
     .LOCATE_BITS(LOCATE_BITS)
 ) u_cover_rx_fec (
     .clk             (clk),

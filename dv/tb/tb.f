@@ -9,6 +9,9 @@ dv/bind/rgl_replay_checker.sv
 dv/bind/rgl_lane_stripe_checker.sv
 dv/bind/rgl_width_ctrl_checker.sv
 dv/bind/rgl_rx_fec_checker.sv
+dv/bind/rgl_rx_beat_fec_checker.sv
+dv/bind/rgl_hold_buffer_checker.sv
+dv/bind/rgl_hold_beat_buffer_checker.sv
 dv/bind/rgl_rx_sequencer_checker.sv
 dv/bind/rgl_rx_unpacker_checker.sv
 dv/bind/rgl_rx_ring_checker.sv

@@ -111,6 +111,27 @@ module ctrl_end #(
       .ev_l0p_abandoned(e.ev_l0p_abandoned)
   );
 
+  // RECEIVE BEATS TO FLITS
+  // The small build's striper presents a flit as four 64-byte beats, the last one in R1. The
+  // testbench checks whole flits in R1, so the first three beats are kept here.
+  localparam int RxBits = LANES * `RGL_LANE_BITS;
+  wire [RxBits-1:0] rx_beat_data;
+  wire rx_beat_valid;
+  wire [`RGL_BEAT_W-1:0] rx_beat_index;
+
+  if (RxBits == `RGL_FLIT_BITS) begin : g_rx_flit
+    assign e.rx_flit = rx_beat_data;
+    assign e.rx_flit_valid = rx_beat_valid;
+  end else begin : g_rx_beats
+    logic [`RGL_FLIT_BITS-RxBits-1:0] early_q;
+    always_ff @(posedge e.clk) begin
+      if (rx_beat_valid && rx_beat_index != `RGL_BEAT_W'(`RGL_BEATS - 1))
+        early_q[RxBits*rx_beat_index+:RxBits] <= rx_beat_data;
+    end
+    assign e.rx_flit = {rx_beat_data, early_q};
+    assign e.rx_flit_valid = rx_beat_valid && rx_beat_index == `RGL_BEAT_W'(`RGL_BEATS - 1);
+  end
+
   rgl_lane_stripe #(
       .LANES(LANES)
   ) u_lane_stripe (
@@ -127,8 +148,9 @@ module ctrl_end #(
       .phy_rx_valid (e.phy_rx_valid),
       .rx_width     (e.rx_width),
       .rx_switch    (e.rx_switch),
-      .rx_flit      (e.rx_flit),
-      .rx_flit_valid(e.rx_flit_valid),
+      .rx_flit      (rx_beat_data),
+      .rx_flit_valid(rx_beat_valid),
+      .rx_beat      (rx_beat_index),
       .rx_flit_index(e.rx_flit_index),
       .tx_flit_index(e.tx_flit_index)
   );

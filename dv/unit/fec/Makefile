@@ -13,6 +13,9 @@ VL_COV_FLAGS ?=
 VL_COV_RUN ?=
 DUTS = rgl_tx_protect rgl_rx_fec
 FEC_RTL = rtl/rgl_crc64_bytes.v rtl/rgl_rs_parity.v rtl/rgl_rs_correct.v
+# the receive unit holds the flit datapath of the large build and the beat FEC of the small one
+RX_FEC_RTL = rtl/rgl_rx_flit_fec.v rtl/rgl_rs_beat_syndrome.v rtl/rgl_rs_beat_correct.v \
+  rtl/rgl_rx_beat_crc_term.v rtl/rgl_rx_beat_fec.v
 
 # The small build's 64-byte beat datapath, tested and linted as its own tops.
 BEAT_LIST = dv/unit/fec/fec_beat.f
@@ -51,7 +54,7 @@ test-verilator:
 lint:
 	@st=0; \
 	$(foreach lanes,$(LANE_BUILDS),$(foreach dut,$(DUTS), \
-	  $(call check,fec-x$(lanes)-lint-$(dut),cd $(ROOT) && $(VERILATOR) --lint-only -Wall --default-language 1364-2005 -Irtl -GLANES=$(lanes) dv/lint/waivers.vlt $(FEC_RTL) rtl/$(dut).v --top-module $(dut)))) \
+	  $(call check,fec-x$(lanes)-lint-$(dut),cd $(ROOT) && $(VERILATOR) --lint-only -Wall --default-language 1364-2005 -Irtl -GLANES=$(lanes) dv/lint/waivers.vlt $(FEC_RTL) $(if $(filter rgl_rx_fec,$(dut)),$(RX_FEC_RTL)) rtl/$(dut).v --top-module $(dut)))) \
 	$(foreach dut,$(BEAT_DUTS), \
 	  $(call check,fec-beat-lint-$(dut),cd $(ROOT) && $(VERILATOR) --lint-only -Wall --default-language 1364-2005 -Irtl -GLANES=$(BEAT_LANES) dv/lint/waivers.vlt $(BEAT_RTL) rtl/$(dut).v --top-module $(dut)) \
 	  $(call check,fec-beat-slang-$(dut),cd $(ROOT) && slang --std 1364-2005 -Wextra -Werror -Irtl --top $(dut) -G LANES=$(BEAT_LANES) $(BEAT_RTL) rtl/$(dut).v)) \

@@ -6,6 +6,9 @@ rtl/rgl_rs_beat_correct.v
 rtl/rgl_rx_beat_crc_term.v
 rtl/rgl_tx_beat_protect.v
 rtl/rgl_rx_beat_fec.v
+rtl/rgl_rs_correct.v
+rtl/rgl_rx_flit_fec.v
+rtl/rgl_rx_fec.v
 dv/bind/rgl_tx_beat_protect_checker.sv
 dv/bind/rgl_rx_beat_fec_checker.sv
 dv/unit/fec/fec_if.sv

@@ -57,23 +57,30 @@ module tb;
       .ev_tx_nop     (tx_if.ev_tx_nop)
   );
 
-  rgl_rx_fec #(
-      .LANES(Lanes)
-  ) u_rx_fec (
-      .clk          (clk),
-      .rst_n        (rx_if.rst_n),
-      .link_reset   (rx_if.link_reset),
-      .rx_flit      (rx_if.rx_flit),
-      .rx_flit_valid(rx_if.rx_flit_valid),
-      .flit_words   (rx_if.flit_words),
-      .flit_count   (rx_if.flit_count),
-      .flit_valid   (rx_if.flit_valid),
-      .lp_valid     (rx_if.lp_valid),
-      .good         (rx_if.good),
-      .lp           (rx_if.lp),
-      .ev_corrected (rx_if.ev_corrected),
-      .ev_bad       (rx_if.ev_bad)
-  );
+  // The small build's receive FEC takes beats and runs in tb_beat.
+  localparam bit RxFlits = Lanes >= 16;
+
+  if (RxFlits) begin : g_rx
+    rgl_rx_fec #(
+        .LANES(Lanes)
+    ) u_rx_fec (
+        .clk          (clk),
+        .rst_n        (rx_if.rst_n),
+        .link_reset   (rx_if.link_reset),
+        .rx_flit      (rx_if.rx_flit),
+        .rx_flit_valid(rx_if.rx_flit_valid),
+        .rx_beat      (2'd0),
+        .flit_words   (rx_if.flit_words),
+        .flit_beat    (),
+        .flit_count   (rx_if.flit_count),
+        .flit_valid   (rx_if.flit_valid),
+        .lp_valid     (rx_if.lp_valid),
+        .good         (rx_if.good),
+        .lp           (rx_if.lp),
+        .ev_corrected (rx_if.ev_corrected),
+        .ev_bad       (rx_if.ev_bad)
+    );
+  end
 
   // VECTOR FILES
   flit_t         tx_flit_mem  [MaxVectors];
@@ -142,13 +149,13 @@ module tb;
     end else begin
       fork
         tx.run();
-        rx.run(RandomFlits);
+        if (RxFlits) rx.run(RandomFlits);
       join
     end
 
     errors = tx.score.errors + rx.score.errors;
     if (vectors.tx_flit.size() == 0 || vectors.rx_flit.size() == 0 || tx.score.checks == 0
-        || rx.score.checks == 0)
+        || (RxFlits && rx.score.checks == 0))
       errors++;
     if (errors == 0) $display("PASS: fec unit test, %0d checks", tx.score.checks + rx.score.checks);
     else $display("FAIL: fec unit test, %0d errors", errors);

@@ -28,23 +28,25 @@ module tb_beat;
       .m_beat_index(tx_if.m_beat_index)
   );
 
-  rgl_rx_beat_fec #(
+  // the beat FEC as the small build has it, inside the receive FEC unit
+  rgl_rx_fec #(
       .LANES(Lanes)
-  ) u_rx_beat_fec (
-      .clk         (clk),
-      .rst_n       (rx_if.rst_n),
-      .s_beat_data (rx_if.s_beat_data),
-      .s_beat_valid(rx_if.s_beat_valid),
-      .s_beat_index(rx_if.s_beat_index),
-      .m_beat_data (rx_if.m_beat_data),
-      .m_beat_valid(rx_if.m_beat_valid),
-      .m_beat_index(rx_if.m_beat_index),
-      .flit_count  (rx_if.flit_count),
-      .lp_valid    (rx_if.lp_valid),
-      .good        (rx_if.good),
-      .lp          (rx_if.lp),
-      .ev_corrected(rx_if.ev_corrected),
-      .ev_bad      (rx_if.ev_bad)
+  ) u_rx_fec (
+      .clk          (clk),
+      .rst_n        (rx_if.rst_n),
+      .link_reset   (1'b0),
+      .rx_flit      (rx_if.s_beat_data),
+      .rx_flit_valid(rx_if.s_beat_valid),
+      .rx_beat      (rx_if.s_beat_index),
+      .flit_words   (rx_if.m_beat_data),
+      .flit_beat    (rx_if.m_beat_index),
+      .flit_count   (rx_if.flit_count),
+      .flit_valid   (rx_if.m_beat_valid),
+      .lp_valid     (rx_if.lp_valid),
+      .good         (rx_if.good),
+      .lp           (rx_if.lp),
+      .ev_corrected (rx_if.ev_corrected),
+      .ev_bad       (rx_if.ev_bad)
   );
 
   // VECTOR FILES

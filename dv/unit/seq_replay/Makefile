@@ -15,6 +15,9 @@ VL_COV_FLAGS ?=
 VL_COV_RUN ?=
 
 seq_args = -f $(SEQ_LIST) --top tb +phase_len=$(PHASE_LEN)
+# The small build takes four shares a slot at x4, and its receiver moves each
+# flit as four beats.
+small_args = +define+SEQ_LANES=4 +shares=4
 
 .PHONY: test test-sim test-verilator lint
 
@@ -29,17 +32,21 @@ test-sim:
 	$(foreach seed,$(SEEDS), \
 	  $(call check,seq_replay-sim-$(seed),$(call sim_run,seq_replay-sim-$(seed),$(seed),$(seq_args))) \
 	  $(call check,seq_replay-random-replay-$(seed),$(call sim_run,seq_replay-random-replay-$(seed),$(seed),$(seq_args) $(call sim_random_start,$(seed),rgl_replay))) \
-	  $(call check,seq_replay-random-sequencer-$(seed),$(call sim_run,seq_replay-random-sequencer-$(seed),$(seed),$(seq_args) $(call sim_random_start,$(seed),rgl_rx_sequencer)))) \
+	  $(call check,seq_replay-random-sequencer-$(seed),$(call sim_run,seq_replay-random-sequencer-$(seed),$(seed),$(seq_args) $(call sim_random_start,$(seed),rgl_rx_sequencer))) \
+	  $(call check,seq_replay-lanes4-sim-$(seed),$(call sim_run,seq_replay-lanes4-sim-$(seed),$(seed),$(seq_args) $(small_args))) \
+	  $(call check,seq_replay-lanes4-random-sequencer-$(seed),$(call sim_run,seq_replay-lanes4-random-sequencer-$(seed),$(seed),$(seq_args) $(small_args) $(call sim_random_start,$(seed),rgl_rx_sequencer)))) \
 	exit $$st
 
 test-verilator:
 	@st=0; \
 	$(call check,seq_replay-verilator-build,cd $(ROOT) && mkdir -p $(SEQ_BUILD) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) -f $(SEQ_LIST) --top-module tb -Mdir $(SEQ_BUILD)/verilator -o vtb) \
 	$(foreach seed,$(SEEDS),$(call check,seq_replay-verilator-$(seed),cd $(ROOT) && $(SEQ_BUILD)/verilator/vtb +verilator+seed+$(seed) +phase_len=$(PHASE_LEN) $(call VL_COV_RUN,seq_replay-$(seed)) && grep -q '^PASS' $(LOG_DIR)/seq_replay-verilator-$(seed).log)) \
+	$(call check,seq_replay-lanes4-verilator-build,cd $(ROOT) && mkdir -p $(SEQ_BUILD) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) +define+SEQ_LANES=4 -f $(SEQ_LIST) --top-module tb -Mdir $(SEQ_BUILD)/verilator_lanes4 -o vtb) \
+	$(foreach seed,$(SEEDS),$(call check,seq_replay-lanes4-verilator-$(seed),cd $(ROOT) && $(SEQ_BUILD)/verilator_lanes4/vtb +verilator+seed+$(seed) +phase_len=$(PHASE_LEN) +shares=4 $(call VL_COV_RUN,seq_replay-lanes4-$(seed)) && grep -q '^PASS' $(LOG_DIR)/seq_replay-lanes4-verilator-$(seed).log)) \
 	exit $$st
 
 lint:
 	@st=0; \
 	$(foreach lanes,16 4,$(call check,replay-lint-lanes$(lanes),cd $(ROOT) && $(VERILATOR) --lint-only -Wall -Irtl rtl/rgl_replay.v rtl/rgl_ram_1rw.v --top-module rgl_replay -GLANES=$(lanes)) \
-	  $(call check,sequencer-lint-lanes$(lanes),cd $(ROOT) && $(VERILATOR) --lint-only -Wall -Irtl rtl/rgl_rx_sequencer.v rtl/rgl_hold_buffer.v rtl/rgl_ram_1rw.v --top-module rgl_rx_sequencer -GLANES=$(lanes))) \
+	  $(call check,sequencer-lint-lanes$(lanes),cd $(ROOT) && $(VERILATOR) --lint-only -Wall -Irtl rtl/rgl_rx_sequencer.v rtl/rgl_hold_buffer.v rtl/rgl_hold_beat_buffer.v rtl/rgl_ram_1rw.v --top-module rgl_rx_sequencer -GLANES=$(lanes))) \
 	exit $$st

@@ -14,6 +14,9 @@ module tb;
   localparam int LANES = `SEQ_LANES;
   localparam int ROUND = 24;  // channel delay each way
   localparam int NAK_RETRY = 120;
+  // the small build moves a flit through the receiver as four beats
+  localparam int BEATS = (LANES >= 16) ? 1 : `RGL_BEATS;
+  localparam int WORDS_W = (LANES >= 16) ? `RGL_PAY_BITS : `RGL_BEAT_BITS;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -56,14 +59,16 @@ module tb;
   logic [5:0] a_events;
 
   // RECEIVER SIDE
-  logic [`RGL_PAY_BITS-1:0] fe_words;
+  logic [WORDS_W-1:0] fe_words;
+  logic [`RGL_BEAT_W-1:0] fe_beat;
   logic [`RGL_COUNT_W-1:0] fe_count;
   logic fe_valid;
   logic fe_lp_valid;
   logic fe_good;
   logic [`RGL_LP_W-1:0] fe_lp;
   logic upk_valid;
-  logic [`RGL_PAY_BITS-1:0] upk_words;
+  logic [WORDS_W-1:0] upk_words;
+  logic [`RGL_BEAT_W-1:0] upk_beat;
   logic [`RGL_COUNT_W-1:0] upk_count;
   logic upk_deliver;
   logic [`RGL_SEQ_W-1:0] b_ack;
@@ -127,6 +132,7 @@ module tb;
       .nak_retry    (16'(NAK_RETRY)),
       .held_repeat  (8'd8),
       .fe_flit_words(fe_words),
+      .fe_flit_beat (fe_beat),
       .fe_flit_count(fe_count),
       .fe_flit_valid(fe_valid),
       .fe_lp_valid  (fe_lp_valid),
@@ -134,6 +140,7 @@ module tb;
       .fe_lp        (fe_lp),
       .upk_valid    (upk_valid),
       .upk_words    (upk_words),
+      .upk_beat     (upk_beat),
       .upk_count    (upk_count),
       .upk_deliver  (upk_deliver),
       .ack_seq      (b_ack),
@@ -199,22 +206,96 @@ module tb;
   logic [63:0] t3_crc;
 
   // PIPELINES OF THE RECEIVER INPUT
+  // On the small build beat b of a flit comes in R2+b, cut from the flit
+  // with its link payload at byte 236, and the count is shown with each beat.
   flit_c r2_flit;
   flit_c r3_flit;
   flit_c r4_flit;
+  flit_c r5_flit;
   words_t upk_words_r3;
   words_t upk_words_r4;
   logic [`RGL_COUNT_W-1:0] upk_count_r3;
   logic [`RGL_COUNT_W-1:0] upk_count_r4;
 
+  function automatic logic [`RGL_FLIT_BITS-1:0] flit_image(flit_c f);
+    logic [`RGL_FLIT_BITS-1:0] image = '0;
+    image[`RGL_PAY_BITS-1:0] = f.words;
+    image[8*`RGL_LP_BYTE+:`RGL_LP_W] = f.lp;
+    return image;
+  endfunction
+
   always_comb begin
-    fe_valid = r2_flit != null;
-    fe_words = fe_valid ? r2_flit.words : '0;
-    fe_count = fe_valid ? r2_flit.count : '0;
+    flit_c beat_flit;
+    int beat;
+    beat_flit = r2_flit;
+    beat = 0;
+    if (BEATS > 1 && beat_flit == null) begin
+      if (r3_flit != null) begin
+        beat_flit = r3_flit;
+        beat = 1;
+      end else if (r4_flit != null) begin
+        beat_flit = r4_flit;
+        beat = 2;
+      end else if (r5_flit != null) begin
+        beat_flit = r5_flit;
+        beat = 3;
+      end
+    end
+    fe_valid = beat_flit != null;
+    fe_beat = `RGL_BEAT_W'(beat);
+    fe_words = '0;
+    if (fe_valid) fe_words = WORDS_W'(flit_image(beat_flit) >> (WORDS_W * beat));
+    fe_count = fe_valid ? beat_flit.count : '0;
     fe_lp_valid = r4_flit != null;
     fe_good = fe_lp_valid ? r4_flit.good : 1'b0;
     fe_lp = fe_lp_valid ? r4_flit.lp : '0;
   end
+
+  // BEATS TO THE UNPACKER, small build
+  // Each flit comes as beats 0 to 3 in consecutive cycles with one count, and
+  // its deliver decision comes with beat 2 (R4 of beat 0).
+  words_t group_words;
+  logic [`RGL_COUNT_W-1:0] group_count;
+  int group_beat = -1;  // last beat of the open flit, -1 when none is open
+  bit group_deliver;
+  int unsigned beat_errors;
+
+  function automatic void beat_error(string text);
+    beat_errors++;
+    $error("%s", text);
+  endfunction
+
+  function automatic void take_beat();
+    if (upk_valid) begin
+      if (upk_beat == 0) begin
+        if (group_beat >= 0) beat_error($sformatf("flit cut after beat %0d", group_beat));
+        group_words = '0;
+        group_count = upk_count;
+        group_deliver = 1'b0;
+      end else if (int'(upk_beat) != group_beat + 1) begin
+        beat_error($sformatf("beat %0d after beat %0d", upk_beat, group_beat));
+      end
+      if (upk_count !== group_count)
+        beat_error($sformatf("count %0d with beat %0d of a flit of %0d", upk_count, upk_beat,
+                             group_count));
+      for (int w = 0; w < `RGL_BEAT_WORDS; w++) begin
+        int word = `RGL_BEAT_WORDS * int'(upk_beat) + w;
+        if (word < `RGL_PAY_WORDS) group_words[32*word+:32] = upk_words[32*w+:32];
+      end
+      group_beat = int'(upk_beat);
+    end else if (group_beat >= 0) begin
+      beat_error($sformatf("no beat after beat %0d of a flit", group_beat));
+      group_beat = -1;
+    end
+    if (upk_deliver) begin
+      if (!upk_valid || group_beat != 2) beat_error("deliver decision not with beat 2 of a flit");
+      group_deliver = 1'b1;
+    end
+    if (upk_valid && upk_beat == 3) begin
+      if (group_deliver) board.delivered_flit(group_words, group_count);
+      group_beat = -1;
+    end
+  endfunction
 
   // REVERSE PATH INTO THE SENDER, R4 TIMING
   flit_c rev_now;
@@ -234,7 +315,9 @@ module tb;
       r2_flit <= null;
       r3_flit <= null;
       r4_flit <= null;
+      r5_flit <= null;
       rev_now <= null;
+      group_beat = -1;
     end else begin
       now++;
 
@@ -271,6 +354,7 @@ module tb;
       r2_flit <= f;
       r3_flit <= r2_flit;
       r4_flit <= r3_flit;
+      r5_flit <= r4_flit;
 
       // receiver's own transmitter: one link payload a cycle
       back = new();
@@ -284,14 +368,33 @@ module tb;
       rev_now <= rev.pop(now);
 
       // deliveries, two cycles after the unpacker input
-      upk_words_r3 <= upk_words;
-      upk_count_r3 <= upk_count;
-      upk_words_r4 <= upk_words_r3;
-      upk_count_r4 <= upk_count_r3;
-      if (upk_deliver) board.delivered_flit(upk_words_r4, upk_count_r4);
+      if (BEATS == 1) begin
+        upk_words_r3 <= words_t'(upk_words);
+        upk_count_r3 <= upk_count;
+        upk_words_r4 <= upk_words_r3;
+        upk_count_r4 <= upk_count_r3;
+        if (upk_deliver) board.delivered_flit(upk_words_r4, upk_count_r4);
+      end else begin
+        take_beat();
+      end
 
       for (int e = 0; e < 6; e++) counts[e] += a_events[e];
       for (int e = 0; e < 5; e++) counts[6+e] += b_events[e];
+    end
+  end
+
+  // HOLD BUFFER CLASHES, small build
+  // Hold beats that meet a release read of their bank, and those that meet a delayed beat
+  // landing in their bank, as when two holds of one parity follow each other during a release.
+  int unsigned meets_read;
+  int unsigned meets_land;
+
+  if (BEATS > 1) begin : g_clashes
+    always @(posedge clk) begin
+      if (rst_n && !link_reset) begin
+        meets_read += u_sequencer.g_beat.u_hold.wr_meets_read;
+        meets_land += u_sequencer.g_beat.u_hold.wr_meets_land;
+      end
     end
   end
 
@@ -420,12 +523,12 @@ module tb;
       if (board.outstanding() == 0) break;
     end
 
-    failures += board.errors;
+    failures += board.errors + beat_errors;
     if (board.outstanding() != 0) begin
       failures++;
       $error("%0d flits never delivered", board.outstanding());
     end
-    if (board.written < phase_len) begin
+    if (board.written < phase_len * 2 / shares) begin
       failures++;
       $error("only %0d flits written", board.written);
     end
@@ -438,6 +541,13 @@ module tb;
     if (counts[0] == 0 || counts[1] == 0 || counts[5] == 0 || counts[7] == 0 || counts[9] == 0) begin
       failures++;
       $error("a recovery path was not exercised");
+    end
+    if (BEATS > 1) begin
+      $display("hold beats meeting a read %0d, meeting a landing beat %0d", meets_read, meets_land);
+      if (meets_read == 0 || meets_land == 0) begin
+        failures++;
+        $error("a hold buffer clash was not exercised");
+      end
     end
     if (failures == 0) begin
       $display("PASS");
