@@ -276,18 +276,21 @@ Receive beats
 ~~~~~~~~~~~~~
 
 * The lane striper assembles 64-byte beats from 1, 2 or 4 PHY beats and
-  presents them in order to ``rgl_rx_beat_fec``, with beat 3 in R1. Its beat
-  and flit counters restart as on the large build.
-* ``rgl_rx_beat_fec`` presents the corrected beats in R2 to R5, one per
-  cycle, and ``good`` and ``lp`` in R4, at every width (ports below).
-* The sequencer passes beats to the unpacker as four beats in consecutive
-  cycles, ``sq_upk_valid`` with ``sq_upk_beat`` (0 to 3) and the flit's
-  used-word count, starting in R2. ``sq_upk_deliver`` comes in R4 for the
-  flit whose beat 0 came in R2, as on the large build. A released flit
-  takes the place of an arrival in the same four cycles. The hold buffer
-  has four rows per slot in two banks by sequence parity, so a hold write
-  of four beats and a release read of four beats proceed together; a write
-  that meets a read of its bank waits in a delay register of four beats.
+  presents each one registered on ``ls_rx_flit`` with ``ls_rx_beat``, beat 3
+  in R1. Its PHY beat and flit counters run and restart as on the large
+  build, and ``ls_rx_flit_index`` moves with beat 3, so it still names the
+  flit whose last beat is on ``ls_rx_flit``.
+* ``rgl_rx_fec`` contains ``rgl_rx_beat_fec`` on the small build and the
+  flit datapath (``rgl_rx_flit_fec``) on the large one. It presents the
+  corrected beats on ``fe_flit_words`` with ``fe_flit_beat`` in R2 to R5, one
+  per cycle, and ``good`` and ``lp`` in R4, at every width (ports below).
+* The sequencer gives the unpacker each flit as a window of beats in
+  consecutive cycles, from the window's first beat in R2 up to beat 3, with
+  ``sq_upk_beat`` and the flit's used-word count on every beat.
+  ``sq_upk_deliver`` comes in R4 for the flit whose first beat came in R2, as
+  on the large build. A released flit takes the place of an arrival. The FEC
+  presents every window from beat 0 today, so a window is four beats (see
+  the known issue below).
 * The unpacker parses one beat per cycle. Beat *b* of a flit is decoded in
   R3 + b, and its carry walk, which needs the exit carry of beat *b* - 1 and
   the deliver decision, runs in R4 + b. The formatter packs the beat's
@@ -304,10 +307,87 @@ Memories
 array            rows x bits                macros
 ===============  =========================  ================================
 replay rows      256 x 512                  2 of 256 x 256
-hold buffer      2 banks of 128 x 512       4 of 256 x 256, half the rows used
+hold buffer      2 banks of 128 x 512,      4 of 256 x 256, half the rows used
+                 row (slot / 2) x 4 + beat
 receive ring     as the large build, lines  by ``rgl_ram_1rw``
                  of 16 words
 ===============  =========================  ================================
+
+Receive windows and the hold buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer keeps every decision of the large build at R4, once per flit,
+and moves only the data in beats. An arrival is shown to the unpacker when
+its first beat comes in R2 while nothing is held and no release beat is on
+the unpacker input. Nothing can then be released before its window ends,
+because a release needs a held flit and the only hold in R2 to R5 is the
+arrival's own, which is not the release pointer's number if it is held.
+
+The arriving beats are delayed by two registers (``data_r3_reg``,
+``data_r4_reg``), so the window's first beat is in ``data_r4_reg`` in R4. A
+hold writes the window's beats in R4 to R7, one row a cycle, and stores the
+used-word count and the window's first beat in flops next to the slot's
+sequence number. A release reads the same window from the slot, one row a
+cycle, and its beats reach the unpacker one cycle after each read. It
+delivers in R4 of its first beat, as an arrival does, and the next release
+can start in the cycle after its last read.
+
+The hold buffer (``rgl_hold_beat_buffer``) has two banks by sequence parity,
+one single-port macro pair each. We keep four rules:
+
+* A release read owns its bank for its whole window.
+* A hold beat goes to its bank directly, unless that bank is being read or
+  a delayed beat lands in it in that cycle. It then enters the delay
+  register, a shift register of four beats, and is written exactly four
+  cycles later from its last stage.
+* A landing beat always writes its bank.
+* A release read starts only on a bank that holds no beat in the delay
+  register and has no hold write under way.
+
+Because of the last rule, a release read of bank *p* that starts in cycle *X*
+sees no delayed beat of bank *p* that entered before *X*, and every beat that
+enters during the read entered at *X* or later and lands at *X* + 4 or later,
+after the read's last row. A landing beat thus never meets a read of its
+bank. One hold beat at most enters per cycle, since holds are four cycles
+apart, and one beat leaves per cycle, so the four stages never overflow and
+no write is lost. Two holds of one parity during a release show how this
+works. Hold *A* meets the read in its bank and waits, and hold *B* of the
+same parity follows four cycles later. Each beat of *B* then meets *A*'s
+beat that lands in the same cycle, enters the stage that beat has just
+left, and lands four cycles after it. The release of the next number of
+that parity waits until *B* has landed. This is the case that the large
+build's rule (the parked write wins the next cycle) was made for. Here the
+cost is a release that starts later, never a lost write.
+
+The same rules cover the two hold buffer faults found in the design review.
+A release never reads a slot whose hold write has not finished, because a
+hold under way or a delayed beat in the slot's bank holds the release back.
+This is the case of a resent flit that fills a gap while the next number is
+held: it is held too, and released once its last beat is written. The
+beats of a write that straddles two release windows wait only where they
+meet the read of their own bank, and land in the next window, which reads
+the other bank. A hold into a slot whose release has started belongs to the
+next flit of that slot, and its beats meet that release and land after it.
+
+The cost is 2,048 flops for the delay register and releases that can wait
+while holds of one parity come back to back. A release of the held backlog
+otherwise proceeds at one flit per window. ``make formal-hold_beat_buffer``
+checks that a release returns each beat's last hold write before it, for 18
+cycles from reset on a buffer of four slots (a bounded proof, not an
+unbounded one). ``make unit-seq_replay`` checks every delivered flit at the
+small build and fails unless some hold beats met a read and some met a
+landing beat.
+
+Known issue. A flit delivered on arrival whose first body word lies in beat
+1, 2 or 3 (leading padding) puts that word on ``m_rx`` in R7, R8 or R9
+instead of R6 (a finding of the design review). The fix we plan keeps the
+ports: the FEC corrects all four beats in R1 with four compare banks, keeps
+them in its beat registers, and starts the window at the first beat whose
+corrected words are not all zero, so the skipped beats hold only zero
+words. The sequencer, the hold buffer and the stored window already take
+windows that start past beat 0. The unpacker must then read a skipped beat
+as padding when no packet is open and as 16 zero body words when one is.
+The FEC part is not built yet.
 
 Latency at every width
 ~~~~~~~~~~~~~~~~~~~~~~
