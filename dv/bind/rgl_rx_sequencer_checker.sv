@@ -76,8 +76,12 @@ module rgl_rx_sequencer_checker #(
     rel_seq[2] <= rel_seq[1];
   end
 
+  // The link reset is also in the antecedents, sampled: a link exit discards a release in flight
+  // and a pending message, and the disable condition has already fallen when the cycle after
+  // the pulse is checked.
   a_release_delivered :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) rel_on[2] |-> rel_r4_reg && upk_deliver)
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      rel_on[2] && !link_reset |-> rel_r4_reg && upk_deliver)
   else $error("released flit not delivered");
 
   a_release_in_order :
@@ -132,7 +136,8 @@ module rgl_rx_sequencer_checker #(
 
   // MESSAGES
   a_msg_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) msg_valid && !msg_taken |=> msg_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      msg_valid && !msg_taken && !link_reset |=> msg_valid && $stable(
       msg
   ))
   else $error("message changed before it was taken");
