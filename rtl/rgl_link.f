@@ -21,7 +21,9 @@ rtl/rgl_rx_fec.v
 rtl/rgl_hold_buffer.v
 rtl/rgl_rx_sequencer.v
 rtl/rgl_rx_parse.v
+rtl/rgl_rx_beat_parse.v
 rtl/rgl_rx_compact.v
+rtl/rgl_rx_beat_compact.v
 rtl/rgl_rx_ring_take.v
 rtl/rgl_rx_ring.v
 rtl/rgl_rx_credit.v

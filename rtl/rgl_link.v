@@ -145,6 +145,7 @@ module rgl_link #(
   // SEQUENCER
   wire                   sq_upk_valid;           // R2
   wire [`RGL_PAY_BITS-1:0] sq_upk_words;
+  wire [`RGL_BEAT_W-1:0] sq_upk_beat = {`RGL_BEAT_W{1'b0}};  // beat index, 0 for whole flits
   wire [`RGL_COUNT_W-1:0] sq_upk_count;
   wire                   sq_upk_deliver;         // R4, for the flit given at R2
   wire [`RGL_SEQ_W-1:0]  sq_ack;
@@ -448,6 +449,7 @@ module rgl_link #(
       .in_words         (sq_upk_words),
       .in_count         (sq_upk_count),
       .in_deliver       (sq_upk_deliver),
+      .in_beat          (sq_upk_beat),
       .m_rx_valid       (m_rx_valid),
       .m_rx_ready       (m_rx_ready),
       .m_rx_data        (m_rx_data),

@@ -4,19 +4,20 @@
 
 module rgl_rx_format #(
     parameter LANES = 16,
-    parameter NSRC  = 72
+    parameter NSRC  = 72,
+    parameter WORDS = 59   // words of a bypass flit or beat
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
     input  wire                               link_active,
     input  wire                               link_reset,
-    // R5 flit for the bypass
+    // R5 flit or beat for the bypass
     input  wire                               byp_valid,
-    input  wire [          `RGL_PAY_BITS-1:0] byp_words,
-    input  wire [         `RGL_PAY_WORDS-1:0] byp_skip,
-    input  wire [       2*`RGL_PAY_WORDS-1:0] byp_tag,
-    input  wire [         `RGL_PAY_WORDS-1:0] byp_add,
-    input  wire [         `RGL_PAY_WORDS-1:0] byp_round,
+    input  wire [               WORDS*32-1:0] byp_words,
+    input  wire [                  WORDS-1:0] byp_skip,
+    input  wire [                2*WORDS-1:0] byp_tag,
+    input  wire [                  WORDS-1:0] byp_add,
+    input  wire [                  WORDS-1:0] byp_round,
     // ring window
     input  wire                               ring_empty,
     input  wire [                   NSRC-1:0] src_present,
@@ -46,8 +47,8 @@ module rgl_rx_format #(
 
   localparam SEGMENTS = LANES / 2;
   localparam SLOTS = SEGMENTS * `RGL_SEG_WORDS;
-  localparam WORDS = `RGL_PAY_WORDS;
   localparam LEVELS = $clog2(NSRC);
+  localparam BYP_WORD_BITS = WORDS * 32;
 
   localparam TAG_LAST = 2'd1;
   localparam TAG_PREFIX = 2'd2;
@@ -61,7 +62,7 @@ module rgl_rx_format #(
   // Each entry gets its own select of the source that holds a live word, so
   // the two source flags drive one gate per entry and not every data bit.
   reg                         hold_valid_reg;
-  reg     [`RGL_PAY_BITS-1:0] hold_words_reg;
+  reg     [BYP_WORD_BITS-1:0] hold_words_reg;
   reg     [        WORDS-1:0] hold_skip_reg;  // taken or padding
   reg     [      2*WORDS-1:0] hold_tag_reg;
   reg     [        WORDS-1:0] hold_add_reg;

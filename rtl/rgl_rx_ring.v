@@ -4,31 +4,31 @@
 
 module rgl_rx_ring #(
     parameter LANES = 16,
-    parameter NSRC  = 72
+    parameter NSRC  = 72,
+    parameter WORDS = 59   // words of a write, a flit or a beat
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        link_reset,
-    // R5 flit that found earlier words stored
-    input  wire                        wr_valid,
-    input  wire [   `RGL_PAY_BITS-1:0] wr_words,
-    input  wire [  `RGL_PAY_WORDS-1:0] wr_skip,
-    input  wire [2*`RGL_PAY_WORDS-1:0] wr_tag,
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                link_reset,
+    // R5 flit or beat that found earlier words stored
+    input  wire                wr_valid,
+    input  wire [WORDS*32-1:0] wr_words,
+    input  wire [   WORDS-1:0] wr_skip,
+    input  wire [ 2*WORDS-1:0] wr_tag,
     // formatter source
-    output wire                        empty,
-    output reg  [                 7:0] src_count,
-    output reg  [            NSRC-1:0] src_present,
-    output wire [         NSRC*32-1:0] src_words,
-    output wire [          NSRC*2-1:0] src_tag,
-    output wire [            NSRC-1:0] src_add,        // takes a client slot if present
-    output wire [            NSRC-1:0] src_round,      // rounds up to a segment
-    input  wire [              NSRC:0] take_hot,
+    output wire                empty,
+    output reg  [         7:0] src_count,
+    output reg  [    NSRC-1:0] src_present,
+    output wire [ NSRC*32-1:0] src_words,
+    output wire [  NSRC*2-1:0] src_tag,
+    output wire [    NSRC-1:0] src_add,        // takes a client slot if present
+    output wire [    NSRC-1:0] src_round,      // rounds up to a segment
+    input  wire [      NSRC:0] take_hot,
     // checker view
-    output wire [                17:0] level,
-    output wire                        stage_conflict
+    output wire [        17:0] level,
+    output wire                stage_conflict
 );
 
-  localparam WORDS = `RGL_PAY_WORDS;
   localparam RING_WORDS = (LANES >= 16) ? `RGL_L_RING_WORDS : `RGL_S_RING_WORDS;
   localparam LINE_WORDS = 64;
   localparam LINES = RING_WORDS / LINE_WORDS;
@@ -51,21 +51,39 @@ module rgl_rx_ring #(
   wire    [         6:0] w2_n;
   wire    [WORDS*EW-1:0] w2_data_reg;
 
-  rgl_rx_compact u_compact (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .link_reset(link_reset),
-      .wr_valid  (wr_valid),
-      .wr_words  (wr_words),
-      .wr_skip   (wr_skip),
-      .wr_tag    (wr_tag),
-      .w1_valid  (w1_valid_reg),
-      .w1_count  (w1_n),
-      .w2_valid  (w2_valid_reg),
-      .w2_count  (w2_n),
-      .w2_data   (w2_data_reg)
-  );
-
+  generate
+    if (WORDS == `RGL_PAY_WORDS) begin : g_flit
+      rgl_rx_compact u_compact (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .link_reset(link_reset),
+          .wr_valid  (wr_valid),
+          .wr_words  (wr_words),
+          .wr_skip   (wr_skip),
+          .wr_tag    (wr_tag),
+          .w1_valid  (w1_valid_reg),
+          .w1_count  (w1_n),
+          .w2_valid  (w2_valid_reg),
+          .w2_count  (w2_n),
+          .w2_data   (w2_data_reg)
+      );
+    end else begin : g_beat
+      rgl_rx_beat_compact u_compact (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .link_reset(link_reset),
+          .wr_valid  (wr_valid),
+          .wr_words  (wr_words),
+          .wr_skip   (wr_skip),
+          .wr_tag    (wr_tag),
+          .w1_valid  (w1_valid_reg),
+          .w1_count  (w1_n),
+          .w2_valid  (w2_valid_reg),
+          .w2_count  (w2_n),
+          .w2_data   (w2_data_reg)
+      );
+    end
+  endgenerate
 
   // POINTERS
   reg  [ PTR_W-1:0] wp_reg;
@@ -173,7 +191,7 @@ module rgl_rx_ring #(
   reg  [2*LINE_WORDS-1:0] mask_next;
 
   always @* begin
-    mask_next = ({{(2 * LINE_WORDS - WORDS) {1'b0}}, {WORDS{1'b1}}} >> (7'd59 - w1_n)) << mask_off;
+    mask_next = ({{(2 * LINE_WORDS - WORDS) {1'b0}}, {WORDS{1'b1}}} >> (WORDS[6:0] - w1_n)) << mask_off;
     if (w1_n == 7'd0 || link_reset) begin
       mask_next = {(2 * LINE_WORDS) {1'b0}};
     end

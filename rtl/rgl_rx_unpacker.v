@@ -3,14 +3,17 @@
 `include "rgl_defs.vh"
 
 module rgl_rx_unpacker #(
-    parameter LANES = 16
+    parameter LANES   = 16,
+    // derived, a flit on the large build and a beat on the small build
+    parameter IN_BITS = (LANES >= 16) ? `RGL_PAY_BITS : `RGL_BEAT_BITS
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
     input  wire                               link_active,
     input  wire                               link_reset,
     input  wire                               in_valid,
-    input  wire [          `RGL_PAY_BITS-1:0] in_words,
+    input  wire [            `RGL_BEAT_W-1:0] in_beat,
+    input  wire [                IN_BITS-1:0] in_words,
     input  wire [           `RGL_COUNT_W-1:0] in_count,
     input  wire                               in_deliver,
     output wire                               m_rx_valid,
@@ -30,55 +33,87 @@ module rgl_rx_unpacker #(
 );
 
   localparam SEGMENTS = LANES / 2;
-  // Formatter entries: every flit word, or a beat of slots from the ring. A
-  // power of two keeps the slot scans at six levels, and 64 ring words a
-  // cycle still drain faster than 59-word flits arrive.
-  localparam NSRC = (SEGMENTS * `RGL_SEG_WORDS > `RGL_PAY_WORDS) ? SEGMENTS * `RGL_SEG_WORDS :
-      `RGL_PAY_WORDS;
+  // the large build parses a flit a cycle, the small build a beat
+  localparam WORDS = (LANES >= 16) ? `RGL_PAY_WORDS : `RGL_BEAT_WORDS;
+  // Formatter entries: every word of a flit or beat, or a beat of slots from
+  // the ring. On the large build a power of two keeps the slot scans at six
+  // levels, and 64 ring words a cycle still drain faster than 59-word flits
+  // arrive; on the small build 16 a cycle drain 16-word beats.
+  localparam NSRC = (SEGMENTS * `RGL_SEG_WORDS > WORDS) ? SEGMENTS * `RGL_SEG_WORDS : WORDS;
 
-  wire                        r5_valid;
-  wire [   `RGL_PAY_BITS-1:0] r5_words;
-  wire [  `RGL_PAY_WORDS-1:0] r5_skip;
-  wire [2*`RGL_PAY_WORDS-1:0] r5_tag;
-  wire [  `RGL_PAY_WORDS-1:0] r5_add;
-  wire [  `RGL_PAY_WORDS-1:0] r5_round;
-  wire                        ring_empty;
-  wire [            NSRC-1:0] ring_present;
-  wire [         NSRC*32-1:0] ring_words;
-  wire [          NSRC*2-1:0] ring_tag;
-  wire [            NSRC-1:0] ring_add;
-  wire [            NSRC-1:0] ring_round;
-  wire [              NSRC:0] ring_take_hot;
-  wire                        ring_wr_valid;
+  wire                r5_valid;
+  wire [WORDS*32-1:0] r5_words;
+  wire [   WORDS-1:0] r5_skip;
+  wire [ 2*WORDS-1:0] r5_tag;
+  wire [   WORDS-1:0] r5_add;
+  wire [   WORDS-1:0] r5_round;
+  wire                ring_empty;
+  wire [    NSRC-1:0] ring_present;
+  wire [ NSRC*32-1:0] ring_words;
+  wire [  NSRC*2-1:0] ring_tag;
+  wire [    NSRC-1:0] ring_add;
+  wire [    NSRC-1:0] ring_round;
+  wire [      NSRC:0] ring_take_hot;
+  wire                ring_wr_valid;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                17:0] ring_level;
-  wire [                 7:0] ring_count;
-  wire [                 7:0] ring_take;
-  wire                        ring_stage_conflict;
+  wire [        17:0] ring_level;
+  wire [         7:0] ring_count;
+  wire [         7:0] ring_take;
+  wire                ring_stage_conflict;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  rgl_rx_parse u_parse (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .link_active(link_active),
-      .link_reset (link_reset),
-      .in_valid   (in_valid),
-      .in_words   (in_words),
-      .in_count   (in_count),
-      .in_deliver (in_deliver),
-      .out_valid  (r5_valid),
-      .out_words  (r5_words),
-      .out_skip   (r5_skip),
-      .out_tag    (r5_tag),
-      .out_add    (r5_add),
-      .out_round  (r5_round),
-      .ev_protocol(ev_protocol)
-  );
+  // PARSE
+  generate
+    if (LANES >= 16) begin : g_flit
+      // beat index unused, always 0
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`RGL_BEAT_W-1:0] unused_beat = in_beat;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      rgl_rx_parse u_parse (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .link_active(link_active),
+          .link_reset (link_reset),
+          .in_valid   (in_valid),
+          .in_words   (in_words),
+          .in_count   (in_count),
+          .in_deliver (in_deliver),
+          .out_valid  (r5_valid),
+          .out_words  (r5_words),
+          .out_skip   (r5_skip),
+          .out_tag    (r5_tag),
+          .out_add    (r5_add),
+          .out_round  (r5_round),
+          .ev_protocol(ev_protocol)
+      );
+    end else begin : g_beat
+      rgl_rx_beat_parse u_parse (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .link_active(link_active),
+          .link_reset (link_reset),
+          .in_valid   (in_valid),
+          .in_beat    (in_beat),
+          .in_words   (in_words),
+          .in_count   (in_count),
+          .in_deliver (in_deliver),
+          .out_valid  (r5_valid),
+          .out_words  (r5_words),
+          .out_skip   (r5_skip),
+          .out_tag    (r5_tag),
+          .out_add    (r5_add),
+          .out_round  (r5_round),
+          .ev_protocol(ev_protocol)
+      );
+    end
+  endgenerate
 
   rgl_rx_ring #(
       .LANES(LANES),
-      .NSRC (NSRC)
+      .NSRC (NSRC),
+      .WORDS(WORDS)
   ) u_ring (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -101,7 +136,8 @@ module rgl_rx_unpacker #(
 
   rgl_rx_format #(
       .LANES(LANES),
-      .NSRC (NSRC)
+      .NSRC (NSRC),
+      .WORDS(WORDS)
   ) u_format (
       .clk           (clk),
       .rst_n         (rst_n),

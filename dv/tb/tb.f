@@ -12,6 +12,7 @@ dv/bind/rgl_rx_fec_checker.sv
 dv/bind/rgl_rx_sequencer_checker.sv
 dv/bind/rgl_rx_unpacker_checker.sv
 dv/bind/rgl_rx_ring_checker.sv
+dv/bind/rgl_rx_beat_parse_checker.sv
 dv/bind/rgl_flow_control_checker.sv
 dv/bind/rgl_regs_checker.sv
 dv/cov/rgl_cover_tx_packer.sv

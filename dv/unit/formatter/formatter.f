@@ -1,7 +1,9 @@
 +incdir+rtl
 rtl/rgl_ram_1rw.v
 rtl/rgl_rx_parse.v
+rtl/rgl_rx_beat_parse.v
 rtl/rgl_rx_compact.v
+rtl/rgl_rx_beat_compact.v
 rtl/rgl_rx_ring_take.v
 rtl/rgl_rx_ring.v
 rtl/rgl_rx_credit.v
@@ -10,5 +12,6 @@ rtl/rgl_rx_format.v
 rtl/rgl_rx_unpacker.v
 dv/bind/rgl_rx_unpacker_checker.sv
 dv/bind/rgl_rx_ring_checker.sv
+dv/bind/rgl_rx_beat_parse_checker.sv
 dv/cov/rgl_cover_rx_unpacker.sv
 dv/unit/formatter/tb_rx_unpacker.sv
