@@ -288,14 +288,47 @@ Receive beats
   has four rows per slot in two banks by sequence parity, so a hold write
   of four beats and a release read of four beats proceed together; a write
   that meets a read of its bank waits in a delay register of four beats.
-* The unpacker parses one beat per cycle. Beat *b* of a flit is decoded in
-  R3 + b, and its carry walk, which needs the exit carry of beat *b* - 1 and
-  the deliver decision, runs in R4 + b. The formatter packs the beat's
-  words into two segments in R5 + b, and the client beat is on ``m_rx`` in
-  R6 + b. So the first word of a flit delivered on arrival leaves in R6, as
-  required, and a flit takes four cycles on ``m_rx`` at most. The ring takes
-  16-word beats instead of 59-word flits, and its read side and formatter are
-  those of the large build with two segments.
+* The unpacker parses one beat per cycle in ``rgl_rx_beat_parse``. Beat *b*
+  of a flit is registered in R3 + b, where every word is decoded as if it
+  were a prefix and the successor pointers are doubled to 8 steps inside the
+  beat, together with the set of words that each word reaches in up to 8
+  steps. In R4 + b the carry register (words from the beat's word 0 to the
+  next prefix, also kept one-hot) picks the chain of prefix and padding
+  positions from those sets, the beat's share of the used-word count (the
+  count less 16b, 0 to 16) cuts it, and the node that leaves the used words
+  gives the exit carry. The formatter packs the beat's words into two
+  segments in R5 + b, and the client beat is on ``m_rx`` in R6 + b. Words 59
+  to 63 of beat 3 lie past every count and are never parsed.
+* Beat 0 takes ``sq_upk_deliver`` in its own R4, and beats 1 to 3 take it
+  from a register, so the beats of a flit that is not delivered show nothing
+  and leave the carry as it is. A protocol error is counted once per flit,
+  in the first beat that finds one.
+* A link reset clears the carry and that register, and the parse's valid
+  registers drop every beat in R2 to R4. The beats of a flit whose walk has
+  not finished at the pulse are therefore dropped with no output and no
+  event. A packet open on ``m_rx`` ends with the abort segment, as on the
+  large build, in the first cycle after the pulse in which the output
+  register is free.
+* The ring takes 16-word beats instead of 59-word flits
+  (``rgl_rx_beat_compact`` drops the skipped words), and the formatter's
+  ring source holds 16 entries. The read side and the formatter are those
+  of the large build with two segments. A beat bypasses the ring when the
+  formatter's hold register and the ring are empty, as a flit does on the
+  large build, so a flit of packets of 8 body words or more takes four
+  cycles on ``m_rx`` and every beat meets R6 + b.
+* The first body word of a flit delivered on arrival leaves in R6 only when
+  beat 0 holds a body word. The small build's placement pads shares at x4
+  too, so a flit can open with whole beats of padding (a packet accepted one
+  cycle after a slot's first share starts in share 1), and its first body
+  word then leaves in R6 + b for the first beat *b* that holds one. This is
+  an open fault against the receive latency. Meeting R6 needs beat *b* in
+  R2: the FEC would correct all four beats by R2 and the sequencer would
+  start the four cycles at the first beat with a used word that is not
+  zero. The unpacker would then take a flit from any first beat, and where
+  the skipped words are body words of an open packet (which the sequencer
+  cannot see in R2, because the exit carry of the flit before is known only
+  in this flit's R4) it would have to put out those zero words itself ahead
+  of the first beat. Neither is built.
 
 Memories
 ~~~~~~~~
@@ -305,8 +338,9 @@ array            rows x bits                macros
 ===============  =========================  ================================
 replay rows      256 x 512                  2 of 256 x 256
 hold buffer      2 banks of 128 x 512       4 of 256 x 256, half the rows used
-receive ring     as the large build, lines  by ``rgl_ram_1rw``
-                 of 16 words
+receive ring     2 banks of 64 x 2,176      by ``rgl_ram_1rw``
+                 (lines of 64 words and
+                 tags, 8,192 words)
 ===============  =========================  ================================
 
 Latency at every width
