@@ -23,7 +23,9 @@ rtl/rgl_hold_buffer.v
 rtl/rgl_hold_beat_buffer.v
 rtl/rgl_rx_sequencer.v
 rtl/rgl_rx_parse.v
+rtl/rgl_rx_beat_parse.v
 rtl/rgl_rx_compact.v
+rtl/rgl_rx_beat_compact.v
 rtl/rgl_rx_ring_take.v
 rtl/rgl_rx_ring.v
 rtl/rgl_rx_credit.v

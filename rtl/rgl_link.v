@@ -451,16 +451,6 @@ module rgl_link #(
       .ev_rx_flit       (sq_ev_rx_flit)
   );
 
-  // The unpacker still takes whole flits on both builds. Until it takes beats, the small
-  // build's beats reach it in the low words, so that build elaborates but does not unpack.
-  localparam UPK_WIDE_BITS = `RGL_PAY_BITS + RX_WORDS_BITS;
-  wire [UPK_WIDE_BITS-1:0] upk_wide_words = {{`RGL_PAY_BITS{1'b0}}, sq_upk_words};
-  wire [`RGL_PAY_BITS-1:0] upk_in_words = upk_wide_words[`RGL_PAY_BITS-1:0];
-  // verilator lint_off UNUSEDSIGNAL
-  wire [`RGL_BEAT_W-1:0] unused_upk_beat = sq_upk_beat;
-  wire [UPK_WIDE_BITS-1:`RGL_PAY_BITS] unused_upk_wide = upk_wide_words[UPK_WIDE_BITS-1:`RGL_PAY_BITS];
-  // verilator lint_on UNUSEDSIGNAL
-
   rgl_rx_unpacker #(
       .LANES(LANES)
   ) u_rx_unpacker (
@@ -469,9 +459,10 @@ module rgl_link #(
       .link_active      (fc_link_active),
       .link_reset       (fc_link_reset),
       .in_valid         (sq_upk_valid),
-      .in_words         (upk_in_words),
+      .in_words         (sq_upk_words),
       .in_count         (sq_upk_count),
       .in_deliver       (sq_upk_deliver),
+      .in_beat          (sq_upk_beat),
       .m_rx_valid       (m_rx_valid),
       .m_rx_ready       (m_rx_ready),
       .m_rx_data        (m_rx_data),
