@@ -843,7 +843,15 @@ well, and beats go on being accepted and dropped until no packet is open. If
 the cause is a good init flit or the init time-out, the block enters init at
 once. A fall of ``phy_link_up`` in any state takes the link
 down, and it enters init when ``phy_ready`` is high again, without a retrain
-request.
+request. The framing is kept across the fall. If beats were lost while
+``phy_link_up`` was low, the receiver is out of step with the flits and finds
+every flit bad, and the bad-flit limit then asks for retraining, which
+restarts the framing of both ends.
+
+Bad-flit limit. The block counts received flits that are bad (see Reed-Solomon
+FEC), in every link state. A good flit and a fall of ``phy_ready`` clear the
+count. The flit that brings the count to ``BAD_LIMIT`` pulses
+``phy_retrain`` in R5 and clears the count. A limit of 0 turns this off.
 
 Reset of one end. The block has one clock domain, and a reset of one
 instance alone goes as follows. The reset end pulses ``phy_retrain``, both
@@ -858,7 +866,8 @@ packet accepted before it is delivered after it, and every packet accepted
 after both ends are active again is delivered.
 
 Retraining. The block asks for retraining when the replay limit is reached,
-when software writes ``CONTROL`` bit 0, and after reset. Retraining (a fall of
+when ``BAD_LIMIT`` received flits in a row are bad, when software writes
+``CONTROL`` bit 0, and after reset. Retraining (a fall of
 ``phy_ready`` while active, for any cause, including a lane drop) loses
 whatever is in the channel. Framing restarts on both paths as described under
 PHY lanes, the width returns to full, and a pending L0p change is cancelled.
@@ -1225,6 +1234,11 @@ bits read 0.
      - 0
      - [2:0] L0p state, [4:3] last outcome (0 none, 1 done, 2 rejected,
        3 abandoned), [6:5] width code in force
+   * - 0x048
+     - ``BAD_LIMIT``
+     - RW
+     - 32
+     - [7:0] bad flits in a row that request retraining, 0 never
    * - 0x100 to 0x14C
      - counters
      - RO, write clears
@@ -1248,7 +1262,7 @@ bit  name        set when
 1    LINK_DOWN   the link leaves active
 2    BAD_FLIT    a received flit is bad
 3    REPLAY      the replay timer expires
-4    RETRAIN     retraining is requested by the replay limit or by software
+4    RETRAIN     retraining is requested by the replay or bad-flit limit or by software
 5    L0P_DONE    an L0p change that this end requested completes
 6    L0P_FAIL    an L0p request of this end is rejected or abandoned
 7    PROTOCOL    a protocol error is counted
@@ -1276,8 +1290,9 @@ index  offset   name                counts
 10     0x128    SEL_RESENDS         flits resent for a selective nak
 11     0x12C    GBN_RESENDS         flits resent in a go-back-N
 12     0x130    TIMER_EXPIRIES      replay timer expiries
-13     0x134    RETRAINS            retrain requests from the replay limit or from
-                                    software (not the request after reset)
+13     0x134    RETRAINS            retrain requests from the replay limit, the
+                                    bad-flit limit or software (not the request
+                                    after reset)
 14     0x138    L0P_DONE            own L0p requests completed
 15     0x13C    L0P_REJECTED        L0p requests rejected, locally or by the partner
 16     0x140    L0P_ABANDONED       own L0p requests abandoned
@@ -1347,7 +1362,8 @@ must accept either order.
    * - timer or limit register written while in use
      - the new value is used from the next start of that timer or interval.
        Whether a running count sees it is free.
-   * - two retrain requests in one cycle (software, replay limit, after reset)
+   * - two retrain requests in one cycle (software, replay limit, bad-flit
+       limit, after reset)
      - one ``phy_retrain`` pulse, counted once
    * - software L0p request while one is in progress or a partner request is
        being answered

@@ -165,6 +165,7 @@
 `define RGL_REG_HELD_REPEAT 12'h03c
 `define RGL_REG_L0P_REQUEST 12'h040
 `define RGL_REG_L0P_STATUS 12'h044
+`define RGL_REG_BAD_LIMIT 12'h048
 // event counters, 32 bits, a write clears
 `define RGL_REG_CNT_BASE 12'h100
 `define RGL_CNT_TX_FLITS 5'd0
@@ -210,5 +211,6 @@
 `define RGL_DEF_L0P_ABANDON_LIMIT 16'd875
 `define RGL_DEF_INIT_TIMEOUT 16'd2048
 `define RGL_DEF_HELD_REPEAT 8'd16
+`define RGL_DEF_BAD_LIMIT 8'd32
 
 `endif

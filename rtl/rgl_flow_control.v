@@ -11,6 +11,7 @@ module rgl_flow_control #(
     input wire        phy_link_up,
     input wire        phy_ready,
     input wire [15:0] init_timeout,
+    input wire [ 7:0] bad_limit,
 
     // CLIENT TRANSMIT, observed
     input wire                              s_tx_valid,
@@ -46,6 +47,7 @@ module rgl_flow_control #(
     output wire                   link_active,
     output wire                   link_reset,
     output wire                   retrain_req,
+    output wire                   ev_bad_retrain,
     output wire                   ev_link_up,
     output wire                   ev_link_down,
     output wire                   ev_protocol
@@ -206,6 +208,27 @@ module rgl_flow_control #(
       link_reset_reg <= active & (state_next != `RGL_LINK_ACTIVE);
       ev_up_reg <= ~active & (state_next == `RGL_LINK_ACTIVE);
       ev_protocol_reg <= active & rx_rsvd_msg;
+    end
+  end
+
+  // BAD FLIT RUN
+  // A run of bad flits means the receiver has lost the flit framing, for example after
+  // beats were lost while phy_link_up was low. Nothing else need start a retrain then,
+  // so the run asks for one, and retraining restarts the framing at both ends.
+  reg [7:0] bad_run_reg;
+  reg bad_retrain_reg;
+  wire [8:0] bad_run_plus = {1'b0, bad_run_reg} + 9'd1;
+  wire bad_run_hit = rx_lp_valid & ~rx_good & (bad_limit != 8'd0) &
+      (bad_run_plus >= {1'b0, bad_limit});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bad_run_reg <= 8'd0;
+      bad_retrain_reg <= 1'b0;
+    end else begin
+      bad_retrain_reg <= bad_run_hit;
+      if (bad_run_hit || !phy_ready || (rx_lp_valid && rx_good)) bad_run_reg <= 8'd0;
+      else if (rx_lp_valid) bad_run_reg <= bad_run_plus[7:0];
     end
   end
 
@@ -472,7 +495,8 @@ module rgl_flow_control #(
   assign link_state = state_reg;
   assign link_active = active;
   assign link_reset = link_reset_reg;
-  assign retrain_req = retrain_reg;
+  assign retrain_req = retrain_reg | bad_retrain_reg;
+  assign ev_bad_retrain = bad_retrain_reg;
   assign ev_link_up = ev_up_reg;
   assign ev_link_down = link_reset_reg;
   assign ev_protocol = ev_protocol_reg;

@@ -72,6 +72,7 @@ module rgl_link #(
   wire [15:0]            rg_nak_retry;
   wire [8:0]             rg_hold_room;
   wire [7:0]             rg_held_repeat;
+  wire [7:0]             rg_bad_limit;
   wire [15:0]            rg_l0p_ack_limit;
   wire [15:0]            rg_l0p_abandon_limit;
   wire [15:0]            rg_init_timeout;
@@ -169,6 +170,7 @@ module rgl_link #(
   wire                   fc_ev_link_up;
   wire                   fc_ev_link_down;
   wire                   fc_ev_protocol;
+  wire                   fc_ev_bad_retrain;
 
   // WIDTH CONTROL
   wire                   wc_msg_valid;
@@ -201,7 +203,7 @@ module rgl_link #(
   assign events[`RGL_CNT_SEL_RESENDS] = rp_ev_sel_resend;
   assign events[`RGL_CNT_GBN_RESENDS] = rp_ev_gbn_resend;
   assign events[`RGL_CNT_TIMER_EXPIRIES] = rp_ev_timer_expiry;
-  assign events[`RGL_CNT_RETRAINS] = rp_ev_retrain | rg_retrain_req;
+  assign events[`RGL_CNT_RETRAINS] = rp_ev_retrain | rg_retrain_req | fc_ev_bad_retrain;
   assign events[`RGL_CNT_L0P_DONE] = wc_ev_l0p_done;
   assign events[`RGL_CNT_L0P_REJECTED] = wc_ev_l0p_rejected;
   assign events[`RGL_CNT_L0P_ABANDONED] = wc_ev_l0p_abandoned;
@@ -473,6 +475,7 @@ module rgl_link #(
       .phy_link_up      (phy_link_up),
       .phy_ready        (phy_ready),
       .init_timeout     (rg_init_timeout),
+      .bad_limit        (rg_bad_limit),
       .s_tx_valid       (s_tx_valid),
       .s_tx_ready       (s_tx_ready),
       .s_tx_seg_valid   (s_tx_seg_valid),
@@ -494,6 +497,7 @@ module rgl_link #(
       .link_active      (fc_link_active),
       .link_reset       (fc_link_reset),
       .retrain_req      (fc_retrain_req),
+      .ev_bad_retrain   (fc_ev_bad_retrain),
       .ev_link_up       (fc_ev_link_up),
       .ev_link_down     (fc_ev_link_down),
       .ev_protocol      (fc_ev_protocol)
@@ -522,7 +526,7 @@ module rgl_link #(
       .ev_link_down       (fc_ev_link_down),
       .ev_bad_flit        (fe_ev_bad),
       .ev_replay          (rp_ev_timer_expiry),
-      .ev_retrain         (rp_ev_retrain | rg_retrain_req),
+      .ev_retrain         (rp_ev_retrain | rg_retrain_req | fc_ev_bad_retrain),
       .ev_l0p_done        (wc_ev_l0p_done),
       .ev_l0p_fail        (wc_ev_l0p_rejected | wc_ev_l0p_abandoned),
       .ev_protocol        (fc_ev_protocol | up_ev_protocol),
@@ -535,6 +539,7 @@ module rgl_link #(
       .nak_retry          (rg_nak_retry),
       .hold_room          (rg_hold_room),
       .held_repeat        (rg_held_repeat),
+      .bad_limit          (rg_bad_limit),
       .l0p_ack_limit      (rg_l0p_ack_limit),
       .l0p_abandon_limit  (rg_l0p_abandon_limit),
       .init_timeout       (rg_init_timeout),

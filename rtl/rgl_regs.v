@@ -47,6 +47,7 @@ module rgl_regs #(
     output wire [            15:0] nak_retry,
     output wire [             8:0] hold_room,
     output wire [             7:0] held_repeat,
+    output wire [             7:0] bad_limit,
     output wire [            15:0] l0p_ack_limit,
     output wire [            15:0] l0p_abandon_limit,
     output wire [            15:0] init_timeout,
@@ -86,7 +87,7 @@ module rgl_regs #(
           `RGL_REG_INT_ENABLE, `RGL_REG_REPLAY_TIMER, `RGL_REG_REPLAY_LIMIT, `RGL_REG_NAK_RETRY,
           `RGL_REG_HOLD_ROOM, `RGL_REG_L0P_ACK_LIMIT, `RGL_REG_L0P_ABANDON_LIMIT,
           `RGL_REG_INIT_TIMEOUT, `RGL_REG_HELD_REPEAT, `RGL_REG_L0P_REQUEST,
-          `RGL_REG_L0P_STATUS:
+          `RGL_REG_L0P_STATUS, `RGL_REG_BAD_LIMIT:
       mapped = 1'b1;
       default: mapped = in_cnt_range;
     endcase
@@ -108,6 +109,7 @@ module rgl_regs #(
   reg [15:0] l0p_abandon_limit_reg;
   reg [15:0] init_timeout_reg;
   reg [7:0] held_repeat_reg;
+  reg [7:0] bad_limit_reg;
   reg [`RGL_WIDTH_W-1:0] l0p_width_reg;
   reg l0p_prio_reg;
   reg l0p_req_reg;
@@ -129,6 +131,7 @@ module rgl_regs #(
       l0p_abandon_limit_reg <= `RGL_DEF_L0P_ABANDON_LIMIT;
       init_timeout_reg <= `RGL_DEF_INIT_TIMEOUT;
       held_repeat_reg <= `RGL_DEF_HELD_REPEAT;
+      bad_limit_reg <= `RGL_DEF_BAD_LIMIT;
       l0p_width_reg <= `RGL_WIDTH_FULL;
       l0p_prio_reg <= 1'b0;
       int_enable_reg <= {`RGL_INTS{1'b0}};
@@ -149,6 +152,7 @@ module rgl_regs #(
           `RGL_REG_L0P_ABANDON_LIMIT: l0p_abandon_limit_reg <= write_merged[15:0];
           `RGL_REG_INIT_TIMEOUT: init_timeout_reg <= write_merged[15:0];
           `RGL_REG_HELD_REPEAT: held_repeat_reg <= write_merged[7:0];
+          `RGL_REG_BAD_LIMIT: bad_limit_reg <= write_merged[7:0];
           `RGL_REG_L0P_REQUEST: begin
             l0p_width_reg <= write_merged[1:0];
             l0p_prio_reg  <= write_merged[2];
@@ -243,6 +247,7 @@ module rgl_regs #(
       `RGL_REG_L0P_ABANDON_LIMIT: read_value = {16'd0, l0p_abandon_limit_reg};
       `RGL_REG_INIT_TIMEOUT: read_value = {16'd0, init_timeout_reg};
       `RGL_REG_HELD_REPEAT: read_value = {24'd0, held_repeat_reg};
+      `RGL_REG_BAD_LIMIT: read_value = {24'd0, bad_limit_reg};
       `RGL_REG_L0P_REQUEST: read_value = {29'd0, l0p_prio_reg, l0p_width_reg};
       `RGL_REG_L0P_STATUS: read_value = {25'd0, width, l0p_outcome, l0p_state};
       default: begin
@@ -263,6 +268,7 @@ module rgl_regs #(
   assign nak_retry = nak_retry_reg;
   assign hold_room = hold_room_reg;
   assign held_repeat = held_repeat_reg;
+  assign bad_limit = bad_limit_reg;
   assign l0p_ack_limit = l0p_ack_limit_reg;
   assign l0p_abandon_limit = l0p_abandon_limit_reg;
   assign init_timeout = init_timeout_reg;

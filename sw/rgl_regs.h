@@ -22,6 +22,7 @@
 #define RGL_HELD_REPEAT       0x03Cu
 #define RGL_L0P_REQUEST       0x040u
 #define RGL_L0P_STATUS        0x044u
+#define RGL_BAD_LIMIT         0x048u
 #define RGL_COUNTER(index)    (0x100u + 4u * (uint32_t)(index))
 
 /* RESET VALUES */
@@ -36,6 +37,7 @@
 #define RGL_L0P_ABANDON_LIMIT_RESET   875u
 #define RGL_INIT_TIMEOUT_RESET        2048u
 #define RGL_HELD_REPEAT_RESET         16u
+#define RGL_BAD_LIMIT_RESET           32u
 
 /* BUILD */
 #define RGL_BUILD_LANES(v)       ((v) & 0xFFu)
@@ -75,6 +77,7 @@
 #define RGL_L0P_ABANDON_LIMIT_MASK 0xFFFFu
 #define RGL_INIT_TIMEOUT_MASK      0xFFFFu
 #define RGL_HELD_REPEAT_MASK       0xFFu
+#define RGL_BAD_LIMIT_MASK         0xFFu
 
 /* L0P_REQUEST, go is write 1 to request and reads 0 */
 #define RGL_L0P_REQUEST_WIDTH(code) ((uint32_t)(code) & 0x3u)

@@ -62,6 +62,7 @@ module rgl_credit_formal #(
       .phy_link_up   (phy_link_up),
       .phy_ready     (phy_ready),
       .init_timeout  (init_timeout),
+      .bad_limit     (8'd0),
       .s_tx_valid    (s_tx_valid),
       .s_tx_ready    (s_tx_ready),
       .s_tx_seg_valid(s_tx_seg_valid),
@@ -83,6 +84,7 @@ module rgl_credit_formal #(
       .link_active   (link_active),
       .link_reset    (link_reset),
       .retrain_req   (),
+      .ev_bad_retrain(),
       .ev_link_up    (),
       .ev_link_down  (),
       .ev_protocol   ()

@@ -14,6 +14,8 @@ module ctrl_end #(
   wire [15:0] nak_retry;
   wire [8:0] hold_room;
   wire [7:0] held_repeat;
+  wire [7:0] bad_limit;
+  wire ev_bad_retrain;
 
   // The units of the receive and transmit datapaths are not here, so their events stay low.
   assign events[`RGL_CNT_TX_FLITS] = 1'b0;
@@ -29,7 +31,7 @@ module ctrl_end #(
   assign events[`RGL_CNT_SEL_RESENDS] = 1'b0;
   assign events[`RGL_CNT_GBN_RESENDS] = 1'b0;
   assign events[`RGL_CNT_TIMER_EXPIRIES] = 1'b0;
-  assign events[`RGL_CNT_RETRAINS] = e.rg_retrain_req;
+  assign events[`RGL_CNT_RETRAINS] = e.rg_retrain_req | ev_bad_retrain;
   assign events[`RGL_CNT_L0P_DONE] = e.ev_l0p_done;
   assign events[`RGL_CNT_L0P_REJECTED] = e.ev_l0p_rejected;
   assign events[`RGL_CNT_L0P_ABANDONED] = e.ev_l0p_abandoned;
@@ -47,6 +49,7 @@ module ctrl_end #(
       .phy_link_up   (e.phy_link_up),
       .phy_ready     (e.phy_ready),
       .init_timeout  (e.init_timeout),
+      .bad_limit     (bad_limit),
       .s_tx_valid    (e.s_tx_valid),
       .s_tx_ready    (e.s_tx_ready),
       .s_tx_seg_valid(e.s_tx_seg_valid),
@@ -68,6 +71,7 @@ module ctrl_end #(
       .link_active   (e.link_active),
       .link_reset    (e.link_reset),
       .retrain_req   (e.fc_retrain_req),
+      .ev_bad_retrain(ev_bad_retrain),
       .ev_link_up    (e.ev_link_up),
       .ev_link_down  (e.ev_link_down),
       .ev_protocol   (e.ev_protocol)
@@ -155,7 +159,7 @@ module ctrl_end #(
       .ev_link_down     (e.ev_link_down),
       .ev_bad_flit      (1'b0),
       .ev_replay        (1'b0),
-      .ev_retrain       (e.rg_retrain_req),
+      .ev_retrain       (e.rg_retrain_req | ev_bad_retrain),
       .ev_l0p_done      (e.ev_l0p_done),
       .ev_l0p_fail      (e.ev_l0p_rejected | e.ev_l0p_abandoned),
       .ev_protocol      (e.ev_protocol),
@@ -168,6 +172,7 @@ module ctrl_end #(
       .nak_retry        (nak_retry),
       .hold_room        (hold_room),
       .held_repeat      (held_repeat),
+      .bad_limit        (bad_limit),
       .l0p_ack_limit    (e.l0p_ack_limit),
       .l0p_abandon_limit(e.l0p_abandon_limit),
       .init_timeout     (e.init_timeout),

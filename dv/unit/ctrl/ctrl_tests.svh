@@ -188,6 +188,9 @@ class ctrl_tests;
     longint target;
     ctrl_apb_req r;
     env.delay = 20;
+    // Every non-init flit to A is bad for longer than the bad-flit limit, which would
+    // retrain before the time-out, so that limit is off here.
+    r = a.apb(1, `RGL_REG_BAD_LIMIT, 0);
     r = a.apb(1, `RGL_REG_INIT_TIMEOUT, t);
     env.corrupt_non_init_to[0] = 1;
     start();

@@ -31,6 +31,7 @@ interface regs_if (
   logic [15:0] nak_retry;
   logic [ 8:0] hold_room;
   logic [ 7:0] held_repeat;
+  logic [ 7:0] bad_limit;
   logic [15:0] l0p_ack_limit;
   logic [15:0] l0p_abandon_limit;
   logic [15:0] init_timeout;
@@ -100,6 +101,7 @@ class reg_map;
     add("HELD_REPEAT", 12'h03c, K_RW, 32'h0000_00ff, 16);
     add("L0P_REQUEST", 12'h040, K_REQUEST, 32'h0000_0007, 32'h0);
     add("L0P_STATUS", 12'h044, K_L0P_STATUS, 32'h0, 32'h0);
+    add("BAD_LIMIT", 12'h048, K_RW, 32'h0000_00ff, 32);
     for (int i = 0; i < counters; i++) begin
       add($sformatf("COUNTER%0d", i), 12'h100 + 12'(4 * i), K_COUNTER, 32'hffff_ffff, 32'h0);
     end
@@ -553,6 +555,7 @@ module tb_regs;
       .nak_retry        (vif.nak_retry),
       .hold_room        (vif.hold_room),
       .held_repeat      (vif.held_repeat),
+      .bad_limit        (vif.bad_limit),
       .l0p_ack_limit    (vif.l0p_ack_limit),
       .l0p_abandon_limit(vif.l0p_abandon_limit),
       .init_timeout     (vif.init_timeout),
@@ -598,6 +601,7 @@ module tb_regs;
       test.expect_equal("NAK_RETRY output", vif.nak_retry, test.model.get("NAK_RETRY"));
       test.expect_equal("HOLD_ROOM output", vif.hold_room, test.model.get("HOLD_ROOM"));
       test.expect_equal("HELD_REPEAT output", vif.held_repeat, test.model.get("HELD_REPEAT"));
+      test.expect_equal("BAD_LIMIT output", vif.bad_limit, test.model.get("BAD_LIMIT"));
       test.expect_equal("L0P_ACK_LIMIT output", vif.l0p_ack_limit, test.model.get("L0P_ACK_LIMIT"));
       test.expect_equal("L0P_ABANDON_LIMIT output", vif.l0p_abandon_limit, test.model.get(
                         "L0P_ABANDON_LIMIT"));
