@@ -1061,8 +1061,14 @@ op         name          meaning                                      fields
   not armed or echoed, and does not count as the partner's wake-ready.
 * To grow, the block first wakes the lanes (clears their ``phy_lane_idle``),
   waits for their ``phy_lane_ready``, sends wake-ready, and announces only
-  after wake-ready has been both sent and received. After a shrink the unused
-  lanes are reported on ``phy_lane_idle``.
+  after wake-ready has been both sent and received.
+* After a shrink, a lane that the new width does not use is reported on
+  ``phy_lane_idle`` once neither direction uses it. The transmit side uses it
+  up to and including the cycle in which this end's last beat at the old
+  width is on ``phy_tx_data``. The receive side uses it up to and including
+  R1 of the last flit that this end receives at the old width (the flit
+  before the armed index). So ``phy_lane_idle`` rises exactly in the cycle
+  after the later of the two, and no earlier than that.
 * Traffic flows at the old width until the switch. Each change from x16 to x8
   and back under saturating traffic costs at most two idle flit slots.
 * If the echo is lost the ends disagree, the resulting bad flits end in

@@ -88,32 +88,29 @@ module rgl_width_frame #(
   assign carried_index = carrier_index + lead;
 
   // TRANSMIT LANES
-  // A flit's beats leave three cycles after its shares, so the width of T2 to T4 counts too.
-  reg [`RGL_WIDTH_W-1:0] width_t2_reg;
-  reg [`RGL_WIDTH_W-1:0] width_t3_reg;
-  reg [`RGL_WIDTH_W-1:0] width_t4_reg;
+  // A beat leaves three cycles after its share on the large build and six on the small
+  // build, so the widths of the shares still on their way count too.
+  localparam TRAIL = (LANES >= 16) ? 3 : 6;
+
+  reg [`RGL_WIDTH_W-1:0] width_trail_reg[1:TRAIL];
+  reg [LANES-1:0] trail_lanes;
+  integer t;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      width_t2_reg <= `RGL_WIDTH_FULL;
-      width_t3_reg <= `RGL_WIDTH_FULL;
-      width_t4_reg <= `RGL_WIDTH_FULL;
+      for (t = 1; t <= TRAIL; t = t + 1) width_trail_reg[t] <= `RGL_WIDTH_FULL;
     end else begin
-      width_t2_reg <= width_reg;
-      width_t3_reg <= width_t2_reg;
-      width_t4_reg <= width_t3_reg;
+      width_trail_reg[1] <= width_reg;
+      for (t = 2; t <= TRAIL; t = t + 1) width_trail_reg[t] <= width_trail_reg[t-1];
     end
   end
 
-  assign tx_lanes = lane_mask(
-      width_reg
-  ) | lane_mask(
-      width_t2_reg
-  ) | lane_mask(
-      width_t3_reg
-  ) | lane_mask(
-      width_t4_reg
-  );
+  always @(*) begin
+    trail_lanes = lane_mask(width_reg);
+    for (t = 1; t <= TRAIL; t = t + 1) trail_lanes = trail_lanes | lane_mask(width_trail_reg[t]);
+  end
+
+  assign tx_lanes = trail_lanes;
 
   // OUTPUTS
   assign tx_run = run_reg;
