@@ -462,8 +462,10 @@ module rgl_flow_control #(
     end
   end
 
-  // A presented beat that waits keeps the flags that were set, with their pools. A clear
-  // flag may still rise, or a beat presented too early would wait for good.
+  // A presented beat that waits keeps the pools of the flags that were set. Its flags need
+  // no keeping, because a flag's pools never drop below its charge while the beat waits
+  // (the credit proof of dv/formal). A clear flag may still rise, or a beat presented
+  // too early would wait for good.
   wire hold_flags = s_tx_valid & ~s_tx_ready;
   wire [2:0] flag_good;
   wire [2:0] flag_shared;
@@ -482,7 +484,7 @@ module rgl_flow_control #(
       credit_ready_reg <= 3'b000;
       credit_pool_reg  <= 3'b000;
     end else begin
-      credit_ready_reg <= flag_keep | flag_good;
+      credit_ready_reg <= flag_good;
       credit_pool_reg  <= (flag_keep & credit_pool_reg) | (~flag_keep & flag_shared);
     end
   end

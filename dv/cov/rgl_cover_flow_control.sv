@@ -19,8 +19,6 @@ module rgl_cover_flow_control (
     input wire                    retrain_req,
     input wire                    s_tx_valid,
     input wire                    s_tx_ready,
-    input wire  [2:0]             flag_keep,
-    input wire  [2:0]             flag_good,
     input wire  [2:0]             credit_ready,
     input wire  [2:0]             credit_pool
 );
@@ -78,9 +76,6 @@ module rgl_cover_flow_control (
   cover property (@(posedge clk) disable iff (!rst_n) credit_ready[0] && credit_pool[0]);
   c_flag_shared_completion :
   cover property (@(posedge clk) disable iff (!rst_n) credit_ready[2] && credit_pool[2]);
-  c_flag_held_while_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n) s_tx_valid && !s_tx_ready &&
-      |(flag_keep & ~flag_good));
 
 endmodule
 
@@ -98,8 +93,6 @@ bind rgl_flow_control rgl_cover_flow_control u_cover_flow_control (
     .retrain_req  (retrain_req),
     .s_tx_valid   (s_tx_valid),
     .s_tx_ready   (s_tx_ready),
-    .flag_keep    (flag_keep),
-    .flag_good    (flag_good),
     .credit_ready (credit_ready),
     .credit_pool  (credit_pool)
 );

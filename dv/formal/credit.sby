@@ -1,4 +1,4 @@
-# Transmit credits at LANES=4: the sender stays within every received limit, is charged exactly what it sends, and a set flag covers one more beat. Unbounded: k-induction, depth 10 (the base case covers link-up and the first beats).
+# Transmit credits at LANES=4: the sender stays within every received limit, is charged exactly what it sends, a set flag covers one more beat, and a flag set while a beat waits is still covered. Unbounded: k-induction, depth 10 (the base case covers link-up and the first beats).
 [options]
 mode prove
 depth 10

@@ -258,4 +258,14 @@ module rgl_credit_formal #(
     end
   endgenerate
 
+  // WAITING BEATS
+  // A flag that is set while a beat waits is one that its pools still cover, so the
+  // flags need no keeping term (a_flags_held of the bound checker is the same rule at
+  // the ports).
+  always @(*) begin
+    if (!first_reg && rst_n) begin
+      a_kept_flag_good : assert ((u_flow_control.flag_keep & ~u_flow_control.flag_good) == 3'b000);
+    end
+  end
+
 endmodule
