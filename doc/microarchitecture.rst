@@ -251,26 +251,117 @@ first share, R4 of a received flit). Only the data moves in beats.
 Transmit beats
 ~~~~~~~~~~~~~~
 
-* The packer places each share into a beat register of 16 words at word
-  offset 4Wk mod 16 (a share is the whole beat at x4, half of it at x2 and a
-  quarter at x1), and presents that register in T2 with the share index and
-  a flag on the share that completes the beat. The used-word count is
+A slot at *W* lanes has *S* = 4/*W* shares per 64-byte beat (1 at x4, 2 at
+x2, 4 at x1). Share *k* belongs to beat *b* = k div S and is share
+*j* = k mod S of that beat, and the beat's last share, *c* = Sb + S - 1, is
+the share that completes it. Cycles below are named from T1 of the share in
+question (``s_k`` is the share cycle of share *k*).
+
+* The packer places share *k* into a beat register of 16 words at word
+  offset 4Wk mod 16. The register is cleared in the first share of each
+  beat (*j* = 0), so words that are not placed stay zero. In T2 the packer
+  presents the register with ``pk_share``, ``pk_beat`` (the beat index) and
+  ``pk_beat_done`` (the share is the beat's last). The used-word count is
   presented with the flit's last share, as on the large build.
-* The replay unit keeps four rows per flit, row (sequence number mod 64) x 4
-  + b for beat *b*, one 512-bit beat each, plus the flit's used-word count.
-  A new flit writes beat *b* in T2 of the share that completes it. A resent
-  flit reads beat *b* so that it reaches the protect stage in the same
-  cycle that a new beat would. The side store keeps two flits, each as four
-  beats in flops, and a selective resend copies each beat as it is read.
-  Rows store no CRC or parity terms, because the beat protect unit
-  recomputes both for every flit.
-* Tx protect assembles the link payload as on the large build and inserts it
-  into beat 3. ``rgl_tx_beat_protect`` takes the beat in T2 of the share that
-  completes it, so the link payload must be in beat 3 by that cycle, and
-  presents the protected beat in T3.
-* The lane striper registers share *k* of the protected beat into
-  ``phy_tx_data`` at the cycle that makes the beat leave exactly 6 cycles
-  after its share cycle.
+* The replay unit keeps four rows per flit in one single-port array of
+  256 x 512 bits, row 4 x (sequence number mod 64) + *b*, and the flit's
+  used-word count in a 64-entry register file. In T2 of share *c* a
+  new-data slot writes beat *b* to its row, and a resend slot reads it. A
+  new-data slot writes its beats even if the flit ends as a NOP, because its
+  row is free (the slot was given to new data only then) and stays invalid.
+  Rows store no CRC or parity terms.
+* Every cycle is T2 of at most one share, and each completing share does
+  exactly one access, so one port suffices, also across a change of width.
+  The last write of a new flit (T2 of its last share) and the first read of
+  a following resend (T2 of that slot's first completing share) fall in
+  different cycles.
+* The side store keeps two flits, each as four beats in flops with a copy of
+  the count. A selective resend decided from the queue copies each beat into
+  its side entry in T3 of share *c*, as it leaves the array. A resend decided
+  from a side entry selects beat *b* there in T3 and does no row access. A
+  later slot that reads the same entry reads beat *b* after it was copied,
+  because its share *c* comes later.
+* In T3 of share *c* tx protect takes the beat from its stage-3 copy of the
+  packer's register (new data, NOP, init) or from the replay unit (row or
+  side entry), inserts the link payload into beat 3 (beat bytes 44 to 49)
+  and presents it to ``rgl_tx_beat_protect``, whose output register holds
+  the protected beat in T4. At x4 and x2 the link-payload share is the
+  beat's last share, and the link payload assembled in its T3 goes straight
+  in. At x1 it is assembled in T3 of share 14, as on the large build, kept
+  one cycle, and inserted in T3 of share 15.
+* The lane striper loads share *k* into ``phy_tx_data`` at the end of
+  ``s_k + 5`` (T6), so it leaves in T7. It takes the share from the beat
+  delayed by *d* = 4 - S + j cycles from T3 of share *c*: tap 0 is the T3
+  beat itself, tap 1 the protect unit's output register, and taps 2 and 3
+  two registers that shift every cycle. Tap *d* is read in ``s_c + 2 + d``
+  and then holds the beat of share *c* whatever the width of the next slot,
+  so a change of width needs no special case.
+
+=====  ====  ============  ===================================================
+width  S     taps          note
+=====  ====  ============  ===================================================
+x4     1     3             every beat from tap 3
+x2     2     2, 3          share 7 (CRC and parity) from tap 3
+x1     4     0, 1, 2, 3    share 4b from the unprotected T3 beat
+=====  ====  ============  ===================================================
+
+No share leaves before its 64-byte beat is complete. At x1 the first share of
+a beat leaves one cycle after the beat is complete, which is before the
+protected beat exists, so it is taken from tap 0. That share never holds a
+CRC or parity byte (only share 15 does, from tap 3), and the protect unit
+changes no other byte, so the result is the same. Tx latency is therefore 7
+at every width: a packet accepted in T0 is placed in T1 and its share leaves
+in T7. The tables give share *k* of one slot, with ``s`` the slot's first
+share cycle.
+
+x4 (one beat per share):
+
+===========  ==========================================================
+cycle        beat *k*
+===========  ==========================================================
+s + k        T1, placed into the beat register
+s + k + 1    T2, row write (new) or row read (resend)
+s + k + 2    T3, stage-3 copy or row data; beat 3 takes the link
+             payload; beat enters the protect unit
+s + k + 3    protected beat (tap 1)
+s + k + 5    tap 3, loaded into ``phy_tx_data``
+s + k + 6    T7, beat *k* on ``phy_tx_data``
+===========  ==========================================================
+
+x2 (share *k*, beat *k* div 2, completing share *c* = 2b + 1):
+
+===========  ==========================================================
+cycle        work
+===========  ==========================================================
+s + c + 1    T2 of share *c*, row write or read of beat *b*
+s + c + 2    T3, beat *b* complete; beat 3 takes the link payload
+             (share 7); protect input
+s + c + 4    share 2b loaded from tap 2
+s + c + 5    share 2b + 1 loaded from tap 3; share 2b on ``phy_tx_data``
+s + c + 6    share 2b + 1 on ``phy_tx_data``
+===========  ==========================================================
+
+x1 (share *k*, completing share *c* = 4b + 3):
+
+===========  ==========================================================
+cycle        work
+===========  ==========================================================
+s + 16       T3 of share 14, link payload assembled and kept, messages
+             taken
+s + c + 1    T2 of share *c*, row write or read of beat *b*
+s + c + 2    T3, beat *b* complete (beat 3 takes the kept link payload);
+             protect input; share 4b loaded from tap 0
+s + c + 3    share 4b + 1 loaded from tap 1
+s + c + 4    share 4b + 2 loaded from tap 2
+s + c + 5    share 4b + 3 loaded from tap 3
+===========  ==========================================================
+
+A selective or go-back-N resend follows the same cycles. The slot is decided
+in T1 of share 0 and its count is taken in T2 of share 0 from the count
+register file (or the side entry). Beat *b* is read from its row (or taken
+from the side entry) in T2 and T3 of share *c*, where a new beat would come
+from the stage-3 copy, and the link payload with a fresh acknowledgement is
+inserted and protected as for a new flit.
 
 Receive beats
 ~~~~~~~~~~~~~
@@ -313,10 +404,7 @@ Latency at every width
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Transmit share *k* leaves 6 cycles after its share cycle, so a packet placed
-in T1 leaves in T7 at x4, x2 and x1. At x2 and x1 a beat is complete only
-after its last share, so the striper takes the first shares of a beat from
-the packer's beat register (or the row read) before the protected beat
-exists, and only beat 3's last share waits for the CRC and parity. Receive
+in T1 leaves in T7 at x4, x2 and x1 (Transmit beats above). Receive
 beats come in R2 to R5 at every width, so the receive side meets 6 cycles
 after the last beat at x4, x2 and x1 without a width-dependent path.
 
@@ -353,12 +441,10 @@ with zeros in place of the parity, which leaves parity times x^2. The parity is
 that times x^253 (x^255 = 1 mod g). Both steps of beat 3 fall in its input
 cycle, so the protect stage is one register deep.
 
-For integration the beat enters in T2 of its share from the packer's flit
-register (or from the replay row for a resend), and ``m_beat_*`` is the T3
-beat that the lane striper registers into ``phy_tx_data`` in T4. Share *k*
-then leaves 3 cycles after its share cycle, which leaves 3 of the small
-build's 6 for the rest of its transmit path. The link payload must be in beat
-3 by that beat's T2. Because a resent flit goes through the same
+For integration the beat enters in T3 of the share that completes it, from
+tx protect's stage-3 copy of the packer's beat register or from the replay
+unit, and ``m_beat_*`` in T4 is tap 1 of the lane striper. The link payload
+is in beat 3 by that beat's T3. Because a resent flit goes through the same
 accumulation, the replay rows need not store CRC or parity terms.
 
 Receive
