@@ -294,8 +294,10 @@ question (``s_k`` is the share cycle of share *k*).
   delayed by *d* = 4 - S + j cycles from T3 of share *c*: tap 0 is the T3
   beat itself, tap 1 the protect unit's output register, and taps 2 and 3
   two registers that shift every cycle. Tap *d* is read in ``s_c + 2 + d``
-  and then holds the beat of share *c* whatever the width of the next slot,
-  so a change of width needs no special case.
+  and then holds the beat of share *c* whatever the width of the next slot.
+  The width code, the tap and the share's part of the beat travel with each
+  share from T3 to T6, so the last shares of a flit keep their width when
+  the next slot changes it.
 
 =====  ====  ============  ===================================================
 width  S     taps          note
@@ -307,8 +309,9 @@ x1     4     0, 1, 2, 3    share 4b from the unprotected T3 beat
 
 No share leaves before its 64-byte beat is complete. At x1 the first share of
 a beat leaves one cycle after the beat is complete, which is before the
-protected beat exists, so it is taken from tap 0. That share never holds a
-CRC or parity byte (only share 15 does, from tap 3), and the protect unit
+protected beat exists, so it is taken from tap 0, the beat as it enters the
+protect unit with the link payload already in beat 3. That share never holds
+a CRC or parity byte (only share 15 does, from tap 3), and the protect unit
 changes no other byte, so the result is the same. Tx latency is therefore 7
 at every width: a packet accepted in T0 is placed in T1 and its share leaves
 in T7. The tables give share *k* of one slot, with ``s`` the slot's first
