@@ -10,9 +10,10 @@ module rgl_lane_stripe #(
     input wire phy_ready,
 
     // TRANSMIT, T3
-    input  wire [      `RGL_FLIT_BITS-1:0] tx_flit,
+    input  wire [LANES*`RGL_LANE_BITS-1:0] tx_flit,        // flit, or beat on the small build
     input  wire                            tx_flit_valid,
     input  wire [                     3:0] tx_share,
+    input  wire [LANES*`RGL_LANE_BITS-1:0] tx_beat,        // small build, protected beat in T4
     input  wire [        `RGL_WIDTH_W-1:0] tx_width,       // aligned with T1
     output wire [LANES*`RGL_LANE_BITS-1:0] phy_tx_data,
     output wire                            phy_tx_valid,
@@ -34,6 +35,8 @@ module rgl_lane_stripe #(
   localparam WIDTHS = (LANES >= 16) ? 4 : ((LANES >= 8) ? 4 : ((LANES >= 4) ? 3 : 2));
 
   localparam integer BEATS_FULL_I = 16 / LANES;
+  // The small build sends share k in T7 from a 64-byte beat and its delayed copies.
+  localparam SMALL = (LANES >= 16) ? 0 : 1;
   localparam [4:0] BEATS_FULL = BEATS_FULL_I[4:0];
 
   // A width code the build does not have is taken as full width.
@@ -66,65 +69,175 @@ module rgl_lane_stripe #(
     end
   end
 
-  // TRANSMIT STRIPING
-  // Beat byte j goes to lane j mod W at byte position j / W.
-  wire [PHY_BITS*WIDTHS-1:0] tx_lanes_by_width;
+  reg [PHY_BITS-1:0] phy_tx_data_reg;
+  reg phy_tx_valid_reg;
 
   genvar gw;
   genvar gl;
   genvar gp;
   generate
-    for (gw = 0; gw < WIDTHS; gw = gw + 1) begin : g_tx_width
-      localparam W = LANES >> gw;
-      localparam BEAT_BITS = W * `RGL_LANE_BITS;
-      localparam BEATS = `RGL_FLIT_BITS / BEAT_BITS;
-      wire [BEAT_BITS-1:0] beat;
-      if (BEATS == 1) begin : g_one
-        assign beat = tx_flit;
-      end else begin : g_many
-        wire [BEAT_BITS-1:0] beats[0:BEATS-1];
-        genvar gb;
-        for (gb = 0; gb < BEATS; gb = gb + 1) begin : g_beat
-          assign beats[gb] = tx_flit[gb*BEAT_BITS+:BEAT_BITS];
-        end
-        assign beat = beats[tx_share[$clog2(BEATS)-1:0]];
-      end
-      for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
-        for (gp = 0; gp < LANE_BYTES; gp = gp + 1) begin : g_byte
-          if (gl < W) begin : g_used
-            assign tx_lanes_by_width[gw*PHY_BITS+gl*`RGL_LANE_BITS+gp*8+:8] = beat[(gp*W+gl)*8+:8];
-          end else begin : g_idle
-            assign tx_lanes_by_width[gw*PHY_BITS+gl*`RGL_LANE_BITS+gp*8+:8] = 8'd0;
+    if (!SMALL) begin : g_tx_flit
+      // TRANSMIT STRIPING
+      // Beat byte j goes to lane j mod W at byte position j / W.
+      wire [PHY_BITS*WIDTHS-1:0] tx_lanes_by_width;
+
+      for (gw = 0; gw < WIDTHS; gw = gw + 1) begin : g_tx_width
+        localparam W = LANES >> gw;
+        localparam BEAT_BITS = W * `RGL_LANE_BITS;
+        localparam BEATS = `RGL_FLIT_BITS / BEAT_BITS;
+        wire [BEAT_BITS-1:0] beat;
+        if (BEATS == 1) begin : g_one
+          assign beat = tx_flit;
+        end else begin : g_many
+          wire [BEAT_BITS-1:0] beats[0:BEATS-1];
+          genvar gb;
+          for (gb = 0; gb < BEATS; gb = gb + 1) begin : g_beat
+            assign beats[gb] = tx_flit[gb*BEAT_BITS+:BEAT_BITS];
           end
+          assign beat = beats[tx_share[$clog2(BEATS)-1:0]];
+        end
+        for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
+          for (gp = 0; gp < LANE_BYTES; gp = gp + 1) begin : g_byte
+            if (gl < W) begin : g_used
+              assign tx_lanes_by_width[gw*PHY_BITS+gl*`RGL_LANE_BITS+gp*8+:8] = beat[(gp*W+gl)*8+:8];
+            end else begin : g_idle
+              assign tx_lanes_by_width[gw*PHY_BITS+gl*`RGL_LANE_BITS+gp*8+:8] = 8'd0;
+            end
+          end
+        end
+      end
+
+      // Only the widths of the build are selected, so no code reads past the vector.
+      reg [PHY_BITS-1:0] tx_lanes;
+      integer ti;
+      always @(*) begin
+        tx_lanes = tx_lanes_by_width[PHY_BITS-1:0];
+        for (ti = 1; ti < WIDTHS; ti = ti + 1) begin
+          if ({30'd0, tx_width_t3_reg} == ti) tx_lanes = tx_lanes_by_width[ti*PHY_BITS+:PHY_BITS];
+        end
+      end
+
+      always @(posedge clk) begin
+        phy_tx_data_reg <= tx_lanes;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          phy_tx_valid_reg <= 1'b0;
+        end else begin
+          phy_tx_valid_reg <= tx_flit_valid;
+        end
+      end
+
+      // the protected beat of the small build
+      // verilator lint_off UNUSEDSIGNAL
+      wire [PHY_BITS-1:0] unused_beat = tx_beat;
+      // verilator lint_on UNUSEDSIGNAL
+    end else begin : g_tx_beat
+      // SHARE FRAMING, T3 TO T6
+      // Share j of a beat's S shares is loaded in T6 from the beat delayed 4 - S + j
+      // cycles from T3 of the beat's last share: tap 0 is the beat in T3, tap 1 the
+      // protected beat and taps 2 and 3 its copies one and two cycles later. The width
+      // travels with the share, so a width change between slots splits no flit.
+      localparam STAGES = 3;  // T4 to T6
+      wire [1:0] part_t3;
+      wire [1:0] tap_t3;
+      reg [STAGES-1:0] valid_pipe_reg;
+      reg [2*STAGES-1:0] part_pipe_reg;
+      reg [2*STAGES-1:0] tap_pipe_reg;
+      reg [`RGL_WIDTH_W*STAGES-1:0] width_pipe_reg;
+      reg [PHY_BITS-1:0] tap2_reg;
+      reg [PHY_BITS-1:0] tap3_reg;
+
+      assign part_t3 = (tx_width_t3_reg == `RGL_WIDTH_FULL) ? 2'd0 :
+          (tx_width_t3_reg == `RGL_WIDTH_HALF) ? {1'b0, tx_share[0]} : tx_share[1:0];
+      assign tap_t3 = (tx_width_t3_reg == `RGL_WIDTH_FULL) ? 2'd3 :
+          (tx_width_t3_reg == `RGL_WIDTH_HALF) ? {1'b1, tx_share[0]} : tx_share[1:0];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_pipe_reg <= {STAGES{1'b0}};
+        end else begin
+          valid_pipe_reg <= {valid_pipe_reg[STAGES-2:0], tx_flit_valid};
+        end
+      end
+
+      always @(posedge clk) begin
+        part_pipe_reg  <= {part_pipe_reg[2*STAGES-3:0], part_t3};
+        tap_pipe_reg   <= {tap_pipe_reg[2*STAGES-3:0], tap_t3};
+        width_pipe_reg <= {width_pipe_reg[`RGL_WIDTH_W*(STAGES-1)-1:0], tx_width_t3_reg};
+        tap2_reg       <= tx_beat;
+        tap3_reg       <= tap2_reg;
+      end
+
+      // SOURCE BEAT, T6
+      wire [1:0] part_t6 = part_pipe_reg[2*STAGES-1-:2];
+      wire [1:0] tap_t6 = tap_pipe_reg[2*STAGES-1-:2];
+      wire [`RGL_WIDTH_W-1:0] width_t6 = width_pipe_reg[`RGL_WIDTH_W*STAGES-1-:`RGL_WIDTH_W];
+      reg [PHY_BITS-1:0] source;
+
+      always @(*) begin
+        case (tap_t6)
+          2'd0: source = tx_flit;
+          2'd1: source = tx_beat;
+          2'd2: source = tap2_reg;
+          default: source = tap3_reg;
+        endcase
+      end
+
+      // TRANSMIT STRIPING
+      // Share byte j goes to lane j mod W at byte position j / W.
+      wire [PHY_BITS*WIDTHS-1:0] tx_lanes_by_width;
+
+      for (gw = 0; gw < WIDTHS; gw = gw + 1) begin : g_tx_width
+        localparam W = LANES >> gw;
+        localparam SHARE_BITS = W * `RGL_LANE_BITS;
+        localparam PARTS = PHY_BITS / SHARE_BITS;
+        wire [SHARE_BITS-1:0] parts[0:PARTS-1];
+        wire [SHARE_BITS-1:0] share_bits;
+        genvar gb;
+        for (gb = 0; gb < PARTS; gb = gb + 1) begin : g_part
+          assign parts[gb] = source[gb*SHARE_BITS+:SHARE_BITS];
+        end
+        if (PARTS == 1) begin : g_whole
+          assign share_bits = parts[0];
+        end else begin : g_split
+          assign share_bits = parts[part_t6[$clog2(PARTS)-1:0]];
+        end
+        for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
+          for (gp = 0; gp < LANE_BYTES; gp = gp + 1) begin : g_byte
+            if (gl < W) begin : g_used
+              assign tx_lanes_by_width[gw*PHY_BITS+gl*`RGL_LANE_BITS+gp*8+:8] =
+                  share_bits[(gp*W+gl)*8+:8];
+            end else begin : g_idle
+              assign tx_lanes_by_width[gw*PHY_BITS+gl*`RGL_LANE_BITS+gp*8+:8] = 8'd0;
+            end
+          end
+        end
+      end
+
+      reg [PHY_BITS-1:0] tx_lanes;
+      integer ti;
+      always @(*) begin
+        tx_lanes = tx_lanes_by_width[PHY_BITS-1:0];
+        for (ti = 1; ti < WIDTHS; ti = ti + 1) begin
+          if ({30'd0, width_t6} == ti) tx_lanes = tx_lanes_by_width[ti*PHY_BITS+:PHY_BITS];
+        end
+      end
+
+      always @(posedge clk) begin
+        phy_tx_data_reg <= tx_lanes;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          phy_tx_valid_reg <= 1'b0;
+        end else begin
+          phy_tx_valid_reg <= valid_pipe_reg[STAGES-1];
         end
       end
     end
   endgenerate
-
-  reg [PHY_BITS-1:0] phy_tx_data_reg;
-  reg phy_tx_valid_reg;
-
-  // Only the widths of the build are selected, so no code reads past the vector.
-  reg [PHY_BITS-1:0] tx_lanes;
-  integer ti;
-  always @(*) begin
-    tx_lanes = tx_lanes_by_width[PHY_BITS-1:0];
-    for (ti = 1; ti < WIDTHS; ti = ti + 1) begin
-      if ({30'd0, tx_width_t3_reg} == ti) tx_lanes = tx_lanes_by_width[ti*PHY_BITS+:PHY_BITS];
-    end
-  end
-
-  always @(posedge clk) begin
-    phy_tx_data_reg <= tx_lanes;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      phy_tx_valid_reg <= 1'b0;
-    end else begin
-      phy_tx_valid_reg <= tx_flit_valid;
-    end
-  end
 
   // TRANSMIT FLIT INDEX
   // Counts flits whose last beat has entered the output register since phy_ready rose.

@@ -88,11 +88,16 @@ module rgl_link #(
   wire [`RGL_WIDTH_W-1:0] wc_tx_width;
 
   // PACKER
-  wire [`RGL_PAY_BITS-1:0] pk_flit_words;        // flit register
+  // The small build's transmit units pass 16-word beats instead of flits.
+  localparam TX_WORDS_BITS = (LANES >= 16) ? `RGL_PAY_BITS : `RGL_BEAT_BITS;
+
+  wire [TX_WORDS_BITS-1:0] pk_flit_words;        // flit or beat register
   wire [`RGL_COUNT_W-1:0] pk_flit_count;
   wire                   pk_share_valid;
   wire [3:0]             pk_share;
   wire                   pk_flit_done;           // last share of a slot is in
+  wire [`RGL_BEAT_W-1:0] pk_beat;                // small build, beat of the share
+  wire                   pk_beat_done;           // small build, the share completes its beat
 
   // REPLAY
   wire                   rp_slot_new;            // slot given to new data
@@ -101,7 +106,7 @@ module rgl_link #(
   wire                   rp_out_resend;
   wire                   rp_out_payload;
   wire [`RGL_SEQ_W-1:0]  rp_out_seq;
-  wire [`RGL_PAY_BITS-1:0] rp_out_words;
+  wire [TX_WORDS_BITS-1:0] rp_out_words;
   wire [`RGL_COUNT_W-1:0] rp_out_count;
   wire [63:0]            rp_out_crc;
   wire [47:0]            rp_out_parity;
@@ -117,7 +122,8 @@ module rgl_link #(
   // TX PROTECT
   wire [63:0]            tp_pay_crc;             // T2, terms of the payload region
   wire [47:0]            tp_pay_parity;
-  wire [`RGL_FLIT_BITS-1:0] tp_flit;             // T3, protected flit
+  wire [LANES*`RGL_LANE_BITS-1:0] tp_flit;       // T3, protected flit or unprotected beat
+  wire [LANES*`RGL_LANE_BITS-1:0] tp_beat;       // small build, T4, protected beat
   wire                   tp_flit_valid;
   wire [3:0]             tp_share;
   wire                   tp_sq_msg_taken;
@@ -240,7 +246,9 @@ module rgl_link #(
       .flit_count       (pk_flit_count),
       .share_valid      (pk_share_valid),
       .share            (pk_share),
-      .flit_done        (pk_flit_done)
+      .flit_done        (pk_flit_done),
+      .beat             (pk_beat),
+      .beat_done        (pk_beat_done)
   );
 
   rgl_replay #(
@@ -264,6 +272,8 @@ module rgl_link #(
       .pk_share_valid   (pk_share_valid),
       .pk_share         (pk_share),
       .pk_flit_done     (pk_flit_done),
+      .pk_beat          (pk_beat),
+      .pk_beat_done     (pk_beat_done),
       .pay_crc          (tp_pay_crc),
       .pay_parity       (tp_pay_parity),
       .rx_lp_valid      (fe_lp_valid),
@@ -298,6 +308,8 @@ module rgl_link #(
       .pk_share_valid   (pk_share_valid),
       .pk_share         (pk_share),
       .pk_flit_done     (pk_flit_done),
+      .pk_beat          (pk_beat),
+      .pk_beat_done     (pk_beat_done),
       .pay_crc          (tp_pay_crc),
       .pay_parity       (tp_pay_parity),
       .rp_valid         (rp_out_valid),
@@ -322,6 +334,7 @@ module rgl_link #(
       .flit             (tp_flit),
       .flit_valid       (tp_flit_valid),
       .share            (tp_share),
+      .protected_beat   (tp_beat),
       .ev_tx_flit       (tp_ev_tx_flit),
       .ev_tx_nop        (tp_ev_tx_nop)
   );
@@ -336,6 +349,7 @@ module rgl_link #(
       .tx_flit          (tp_flit),
       .tx_flit_valid    (tp_flit_valid),
       .tx_share         (tp_share),
+      .tx_beat          (tp_beat),
       .tx_width         (wc_tx_width),
       .phy_tx_data      (phy_tx_data),
       .phy_tx_valid     (phy_tx_valid),

@@ -23,13 +23,15 @@ module rgl_replay #(
     output wire       row_free,
 
     // PACKER, T2
-    input wire [`RGL_PAY_BITS-1:0] pk_flit_words,
-    input wire [ `RGL_COUNT_W-1:0] pk_flit_count,
-    input wire                     pk_share_valid,
-    input wire [              3:0] pk_share,
-    input wire                     pk_flit_done,
-    input wire [             63:0] pay_crc,
-    input wire [             47:0] pay_parity,
+    input wire [(LANES >= 16 ? `RGL_PAY_BITS : `RGL_BEAT_BITS)-1:0] pk_flit_words,
+    input wire [                                  `RGL_COUNT_W-1:0] pk_flit_count,
+    input wire                                                      pk_share_valid,
+    input wire [                                               3:0] pk_share,
+    input wire                                                      pk_flit_done,
+    input wire [                                   `RGL_BEAT_W-1:0] pk_beat,
+    input wire                                                      pk_beat_done,
+    input wire [                                              63:0] pay_crc,
+    input wire [                                              47:0] pay_parity,
 
     // RECEIVED LINK PAYLOAD, R4
     input wire                 rx_lp_valid,
@@ -37,15 +39,15 @@ module rgl_replay #(
     input wire [`RGL_LP_W-1:0] rx_lp,
 
     // SLOT OUT, T3
-    output wire                     out_valid,
-    output wire                     out_resend,
-    output wire                     out_payload,
-    output wire [   `RGL_SEQ_W-1:0] out_seq,
-    output wire [`RGL_PAY_BITS-1:0] out_words,
-    output wire [ `RGL_COUNT_W-1:0] out_count,
-    output wire [             63:0] out_crc,
-    output wire [             47:0] out_parity,
-    output wire [              3:0] out_share,
+    output wire                                                      out_valid,
+    output wire                                                      out_resend,
+    output wire                                                      out_payload,
+    output wire [                                    `RGL_SEQ_W-1:0] out_seq,
+    output wire [(LANES >= 16 ? `RGL_PAY_BITS : `RGL_BEAT_BITS)-1:0] out_words,
+    output wire [                                  `RGL_COUNT_W-1:0] out_count,
+    output wire [                                              63:0] out_crc,
+    output wire [                                              47:0] out_parity,
+    output wire [                                               3:0] out_share,
 
     output wire retrain_req,
     output wire ev_sel_resend,
@@ -63,7 +65,10 @@ module rgl_replay #(
   localparam SIDE = 2;
   localparam QUEUE = 16;
   localparam QUEUE_W = 4;
-  localparam SHARED = (LANES >= 16) ? 0 : 1;  // slots of several shares
+  // The small build keeps a flit as four beats, in four rows and in the side store.
+  localparam SMALL = (LANES >= 16) ? 0 : 1;
+  localparam BEATS = `RGL_BEATS;
+  localparam BEAT_ROW_W = ROW_W + `RGL_BEAT_W;
 
   localparam [1:0] KIND_NOP = 2'd0;
   localparam [1:0] KIND_NEW = 2'd1;
@@ -80,7 +85,6 @@ module rgl_replay #(
 
   reg [SIDE-1:0] side_valid_reg;
   reg [SEQ_W-1:0] side_seq_reg[0:SIDE-1];
-  reg [ENTRY_W-1:0] side_data_reg[0:SIDE-1];
 
   reg [SEQ_W-1:0] queue_reg[0:QUEUE-1];
   reg [QUEUE_W-1:0] queue_head_reg;
@@ -185,6 +189,12 @@ module rgl_replay #(
 
   // T2 WRITE
   wire t2_write = t2_valid_reg & (t2_kind_reg == KIND_NEW) & pk_share_valid & pk_flit_done &
+      (pk_flit_count != {`RGL_COUNT_W{1'b0}}) & active & ~link_reset;
+  // A new flit's number and payload flag go to T3 with its link-payload share. At x1 on
+  // the small build that is share 14, one before the last, and the count is final there.
+  wire t2_lp_share = SMALL ? (pk_share == 4'd14) | (pk_flit_done & (pk_share != 4'd15)) :
+      pk_flit_done;
+  wire t2_lp_write = t2_valid_reg & (t2_kind_reg == KIND_NEW) & pk_share_valid & t2_lp_share &
       (pk_flit_count != {`RGL_COUNT_W{1'b0}}) & active & ~link_reset;
   wire [SEQ_W-1:0] next_now = next_reg + {{(SEQ_W - 1) {1'b0}}, t2_write};
   wire [SEQ_W-1:0] span_now = next_now - base_reg;
@@ -360,24 +370,17 @@ module rgl_replay #(
     end
   end
 
-  // REPLAY ROWS
+  // ROW ACCESS, T2
+  // The large build writes or reads a whole flit in one share. The small
+  // build writes or reads beat b in the share that completes it, so each
+  // cycle does at most one access at every width.
   wire t2_resend = t2_kind_reg == KIND_SEL || t2_kind_reg == KIND_GBN;
-  wire t2_read = t2_valid_reg & t2_first_reg & t2_resend & ~t2_side_reg;
-  wire [ENTRY_W-1:0] row_wdata = {pay_parity, pay_crc, pk_flit_count, pk_flit_words};
-  wire [ENTRY_W-1:0] row_rdata;
-  wire [ROW_W-1:0] row_addr = t2_write ? next_reg[ROW_W-1:0] : t2_seq_reg[ROW_W-1:0];
+  wire t2_read;
+  wire t2_beat_write;
 
-  rgl_ram_1rw #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(ROWS)
-  ) u_rows (
-      .clk  (clk),
-      .ce   (t2_write | t2_read),
-      .we   (t2_write),
-      .addr (row_addr),
-      .wdata(row_wdata),
-      .rdata(row_rdata)
-  );
+  assign t2_read = t2_valid_reg & t2_resend & ~t2_side_reg & (SMALL ? pk_beat_done : t2_first_reg);
+  assign t2_beat_write = t2_valid_reg & (t2_kind_reg == KIND_NEW) & pk_share_valid & pk_beat_done &
+      active & ~link_reset;
 
   // T3 REGISTERS
   always @(posedge clk) begin
@@ -395,8 +398,9 @@ module rgl_replay #(
       t3_copy_reg  <= ~link_reset & t2_read & t2_copy_reg;
       t3_side_reg  <= ~link_reset & t2_side_reg;
       if (link_reset) t3_payload_reg <= 1'b0;
-      else if (t2_valid_reg && t2_first_reg) t3_payload_reg <= (t2_resend & active) | t2_write;
-      else if (t2_write) t3_payload_reg <= 1'b1;
+      else if (t2_valid_reg && t2_first_reg) t3_payload_reg <= (t2_resend & active) | t2_lp_write;
+      else if (t2_lp_write) t3_payload_reg <= 1'b1;
+      else if (t2_kind_reg == KIND_NEW) t3_payload_reg <= 1'b0;
     end
   end
 
@@ -404,35 +408,107 @@ module rgl_replay #(
     t3_share_reg <= t2_share_reg;
     t3_side_index_reg <= t2_side_index_reg;
     t3_copy_index_reg <= t2_copy_index_reg;
-    if (t2_write) t3_seq_reg <= next_reg;
+    if (t2_lp_write) t3_seq_reg <= next_reg;
     else if (t2_valid_reg && t2_first_reg) t3_seq_reg <= t2_seq_reg;
   end
 
-  // SIDE STORE DATA
-  // The copy lands even when an ack freed the entry meanwhile, because a
-  // resend already decided from that entry reads it.
   wire t3_resend = t3_kind_reg == KIND_SEL || t3_kind_reg == KIND_GBN;
 
-  always @(posedge clk) begin
-    if (t3_valid_reg && t3_first_reg && t3_copy_reg) begin
-      side_data_reg[t3_copy_index_reg] <= row_rdata;
-    end
-  end
-
-  // RESEND DATA
-  wire [ENTRY_W-1:0] resend_first = t3_side_reg ? side_data_reg[t3_side_index_reg] : row_rdata;
-  wire [ENTRY_W-1:0] resend_data;
-
   generate
-    if (SHARED) begin : g_hold
-      // later shares of a slot take the data captured in its first share
-      reg [ENTRY_W-1:0] resend_hold_reg;
+    if (!SMALL) begin : g_flit_rows
+      // REPLAY ROWS, one flit with its payload terms each
+      reg [ENTRY_W-1:0] side_data_reg[0:SIDE-1];
+      wire [ENTRY_W-1:0] row_wdata = {pay_parity, pay_crc, pk_flit_count, pk_flit_words};
+      wire [ENTRY_W-1:0] row_rdata;
+      wire [ROW_W-1:0] row_addr = t2_write ? next_reg[ROW_W-1:0] : t2_seq_reg[ROW_W-1:0];
+
+      rgl_ram_1rw #(
+          .WIDTH(ENTRY_W),
+          .DEPTH(ROWS)
+      ) u_rows (
+          .clk  (clk),
+          .ce   (t2_write | t2_read),
+          .we   (t2_write),
+          .addr (row_addr),
+          .wdata(row_wdata),
+          .rdata(row_rdata)
+      );
+
+      // SIDE STORE DATA
+      // The copy lands even when an ack freed the entry meanwhile, because a
+      // resend already decided from that entry reads it.
       always @(posedge clk) begin
-        if (t3_valid_reg && t3_first_reg) resend_hold_reg <= resend_first;
+        if (t3_valid_reg && t3_first_reg && t3_copy_reg) begin
+          side_data_reg[t3_copy_index_reg] <= row_rdata;
+        end
       end
-      assign resend_data = t3_first_reg ? resend_first : resend_hold_reg;
-    end else begin : g_direct
-      assign resend_data = resend_first;
+
+      // RESEND DATA
+      wire [ENTRY_W-1:0] resend_data = t3_side_reg ? side_data_reg[t3_side_index_reg] : row_rdata;
+
+      assign out_words  = resend_data[`RGL_PAY_BITS-1:0];
+      assign out_count  = resend_data[`RGL_PAY_BITS+:`RGL_COUNT_W];
+      assign out_crc    = resend_data[`RGL_PAY_BITS+`RGL_COUNT_W+:64];
+      assign out_parity = resend_data[`RGL_PAY_BITS+`RGL_COUNT_W+64+:48];
+
+      // the beat framing of the small build
+      // verilator lint_off UNUSEDSIGNAL
+      wire unused_beat = ^{pk_beat, pk_beat_done, t2_beat_write};
+      // verilator lint_on UNUSEDSIGNAL
+    end else begin : g_beat_rows
+      // REPLAY ROWS, four beats per flit at row 4 x (seq mod 64) + beat
+      reg [`RGL_COUNT_W-1:0] count_file_reg[0:ROWS-1];
+      wire [`RGL_BEAT_BITS-1:0] row_rdata;
+      wire [BEAT_ROW_W-1:0] row_addr = {
+        t2_beat_write ? next_reg[ROW_W-1:0] : t2_seq_reg[ROW_W-1:0], pk_beat
+      };
+
+      rgl_ram_1rw #(
+          .WIDTH(`RGL_BEAT_BITS),
+          .DEPTH(ROWS * BEATS)
+      ) u_rows (
+          .clk  (clk),
+          .ce   (t2_beat_write | t2_read),
+          .we   (t2_beat_write),
+          .addr (row_addr),
+          .wdata(pk_flit_words),
+          .rdata(row_rdata)
+      );
+
+      always @(posedge clk) begin
+        if (t2_write) count_file_reg[next_reg[ROW_W-1:0]] <= pk_flit_count;
+      end
+
+      // SIDE STORE, four beats and the count per entry
+      // A selective resend copies each beat as it leaves the rows. A later
+      // slot that reads the entry reaches beat b after it was copied.
+      reg [`RGL_BEAT_BITS-1:0] side_beat_reg[0:SIDE*BEATS-1];
+      reg [  `RGL_COUNT_W-1:0] side_count_reg[0:SIDE-1];
+      reg [   `RGL_BEAT_W-1:0] t3_beat_reg;
+      reg [  `RGL_COUNT_W-1:0] resend_count_reg;
+
+      always @(posedge clk) begin
+        t3_beat_reg <= pk_beat;
+        if (decide && sel_copy) begin
+          side_count_reg[sel_copy_index] <= count_file_reg[queue_head_seq[ROW_W-1:0]];
+        end
+        if (t3_copy_reg) side_beat_reg[{t3_copy_index_reg, t3_beat_reg}] <= row_rdata;
+        if (t2_valid_reg && t2_first_reg) begin
+          resend_count_reg <= t2_side_reg ? side_count_reg[t2_side_index_reg] :
+              count_file_reg[t2_seq_reg[ROW_W-1:0]];
+        end
+      end
+
+      // RESEND DATA
+      assign out_words = t3_side_reg ? side_beat_reg[{t3_side_index_reg, t3_beat_reg}] : row_rdata;
+      assign out_count = resend_count_reg;
+      assign out_crc = 64'd0;
+      assign out_parity = 48'd0;
+
+      // Rows keep no CRC or parity terms, because the beat protect unit recomputes both.
+      // verilator lint_off UNUSEDSIGNAL
+      wire unused_terms = ^{pay_crc, pay_parity, t3_first_reg};
+      // verilator lint_on UNUSEDSIGNAL
     end
   endgenerate
 
@@ -443,10 +519,6 @@ module rgl_replay #(
   assign out_resend = t3_valid_reg & t3_resend;
   assign out_payload = t3_valid_reg & (t3_resend | t3_new_payload);
   assign out_seq = t3_seq_reg;
-  assign out_words = resend_data[`RGL_PAY_BITS-1:0];
-  assign out_count = resend_data[`RGL_PAY_BITS+:`RGL_COUNT_W];
-  assign out_crc = resend_data[`RGL_PAY_BITS+`RGL_COUNT_W+:64];
-  assign out_parity = resend_data[`RGL_PAY_BITS+`RGL_COUNT_W+64+:48];
   assign out_share = t3_share_reg;
 
   // EVENTS

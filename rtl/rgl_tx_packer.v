@@ -35,12 +35,14 @@ module rgl_tx_packer #(
     input wire [`RGL_WIDTH_W-1:0] tx_width,
     input wire                    slot_new,
 
-    // FLIT, T2
-    output wire [`RGL_PAY_BITS-1:0] flit_words,
-    output wire [ `RGL_COUNT_W-1:0] flit_count,
-    output wire                     share_valid,
-    output wire [              3:0] share,
-    output wire                     flit_done
+    // FLIT OR BEAT, T2
+    output wire [(LANES >= 16 ? `RGL_PAY_BITS : `RGL_BEAT_BITS)-1:0] flit_words,
+    output wire [                                  `RGL_COUNT_W-1:0] flit_count,
+    output wire                                                      share_valid,
+    output wire [                                               3:0] share,
+    output wire                                                      flit_done,
+    output wire [                                   `RGL_BEAT_W-1:0] beat,
+    output wire                                                      beat_done
 );
 
   localparam SEGMENTS = LANES / 2;
@@ -66,6 +68,10 @@ module rgl_tx_packer #(
   localparam SPAN_SHIFT = $clog2(4 * LANES);
   localparam integer SPAN_FULL = 4 * LANES;  // share of a full-width beat
   localparam integer LIMIT_STAGED = THRESHOLD - BEAT_MAX;
+  // The small build places shares into one 16-word beat of the flit.
+  localparam SMALL = (LANES >= 16) ? 0 : 1;
+  localparam OUT_WORDS = SMALL ? `RGL_BEAT_WORDS : PAY;
+  localparam BEAT_BASES = `RGL_BEAT_WORDS / 4;
 
   integer                             s;
   integer                             k;
@@ -86,12 +92,14 @@ module rgl_tx_packer #(
   reg                                 share_valid_reg;
   reg     [                      3:0] share_reg;
   reg                                 done_reg;
+  reg     [          `RGL_BEAT_W-1:0] beat_reg;
+  reg                                 beat_done_reg;
 
   // DATAPATH STATE
   reg     [SEGMENTS*SLOTS*WORD_W-1:0] stage_words_reg;
   reg     [          SEGMENTS*OW-1:0] stage_offset_reg;
   reg     [         DEPTH*WORD_W-1:0] queue_reg;
-  reg     [        `RGL_PAY_BITS-1:0] flit_reg;
+  reg     [     OUT_WORDS*WORD_W-1:0] flit_reg;
 
   // T0: ACCEPT
   reg     [                      2:0] starts_class;
@@ -313,6 +321,15 @@ module rgl_tx_packer #(
     end
   end
 
+  // T1: BEAT OF THE SHARE
+  // On the large build a share is never part of a 64-byte beat.
+  wire [`RGL_BEAT_W-1:0] beat_now;
+  wire                   beat_last;
+  wire [            3:0] share_after = share_base_full[3:0] + share_span[3:0];
+
+  assign beat_now  = SMALL ? share_base_full[5:4] : {`RGL_BEAT_W{1'b0}};
+  assign beat_last = SMALL ? share_after[3:0] == 4'd0 : 1'b0;
+
   // T1: PLACEMENT
   wire          slot_first;
   wire          closed_now;
@@ -343,32 +360,74 @@ module rgl_tx_packer #(
   assign count_if = available - {{(QW - 6) {1'b0}}, placed_if};
   assign count_idle = available;
 
-  reg [`RGL_PAY_BITS-1:0] flit_next;
-  reg [`RGL_PAY_BITS-1:0] flit_if;
-  reg [`RGL_PAY_BITS-1:0] flit_idle;
-  reg [       WORD_W-1:0] share_word;
+  reg [OUT_WORDS*WORD_W-1:0] flit_next;
+  reg [OUT_WORDS*WORD_W-1:0] flit_if;
+  reg [OUT_WORDS*WORD_W-1:0] flit_idle;
+  reg [          WORD_W-1:0] share_word;
 
-  always @(*) begin
-    for (p = 0; p < PAY; p = p + 1) begin
-      share_word = {WORD_W{1'b0}};
-      for (m = 0; m < BASES; m = m + 1) begin
-        if (4 * m <= p && p - 4 * m < SHARE_MAX) begin
-          share_word = share_word | ({WORD_W{base_hot[m]}} & window[(p-4*m)*WORD_W+:WORD_W]);
+  generate
+    if (!SMALL) begin : g_flit
+      always @(*) begin
+        for (p = 0; p < PAY; p = p + 1) begin
+          share_word = {WORD_W{1'b0}};
+          for (m = 0; m < BASES; m = m + 1) begin
+            if (4 * m <= p && p - 4 * m < SHARE_MAX) begin
+              share_word = share_word | ({WORD_W{base_hot[m]}} & window[(p-4*m)*WORD_W+:WORD_W]);
+            end
+          end
+          if (slot_first || link_reset || !rst_n) begin
+            flit_idle[p*WORD_W+:WORD_W] = {WORD_W{1'b0}};
+          end else begin
+            flit_idle[p*WORD_W+:WORD_W] = flit_reg[p*WORD_W+:WORD_W];
+          end
+          if (place_if && p[6:0] >= {1'b0, share_base} && p[6:0] < share_end) begin
+            flit_if[p*WORD_W+:WORD_W] = share_word;
+          end else begin
+            flit_if[p*WORD_W+:WORD_W] = flit_idle[p*WORD_W+:WORD_W];
+          end
         end
+        flit_next = slot_new ? flit_if : flit_idle;
       end
-      if (slot_first || link_reset || !rst_n) begin
-        flit_idle[p*WORD_W+:WORD_W] = {WORD_W{1'b0}};
-      end else begin
-        flit_idle[p*WORD_W+:WORD_W] = flit_reg[p*WORD_W+:WORD_W];
-      end
-      if (place_if && p[6:0] >= {1'b0, share_base} && p[6:0] < share_end) begin
-        flit_if[p*WORD_W+:WORD_W] = share_word;
-      end else begin
-        flit_if[p*WORD_W+:WORD_W] = flit_idle[p*WORD_W+:WORD_W];
+    end else begin : g_beat
+      // BEAT REGISTER
+      // The first share of each beat clears the register, so words past the
+      // last placed one stay zero in every beat of the flit.
+      wire [           3:0] beat_offset = share_base[3:0];
+      wire [           4:0] beat_end = {1'b0, beat_offset} + share_size[4:0];
+      wire                  beat_first = tx_run & (beat_offset == 4'd0) & ~share_none;
+      reg  [BEAT_BASES-1:0] word_base_hot;
+
+      // the flit-wide placement of the large build
+      // verilator lint_off UNUSEDSIGNAL
+      wire                  unused_flit = ^{share_end, base_hot};
+      // verilator lint_on UNUSEDSIGNAL
+
+      always @(*) begin
+        for (m = 0; m < BEAT_BASES; m = m + 1) begin
+          word_base_hot[m] = beat_offset[3:2] == m[1:0];
+        end
+        for (p = 0; p < OUT_WORDS; p = p + 1) begin
+          share_word = {WORD_W{1'b0}};
+          for (m = 0; m < BEAT_BASES; m = m + 1) begin
+            if (4 * m <= p) begin
+              share_word = share_word | ({WORD_W{word_base_hot[m]}} & window[(p-4*m)*WORD_W+:WORD_W]);
+            end
+          end
+          if (beat_first || link_reset || !rst_n) begin
+            flit_idle[p*WORD_W+:WORD_W] = {WORD_W{1'b0}};
+          end else begin
+            flit_idle[p*WORD_W+:WORD_W] = flit_reg[p*WORD_W+:WORD_W];
+          end
+          if (place_if && p[4:0] >= {1'b0, beat_offset} && p[4:0] < beat_end) begin
+            flit_if[p*WORD_W+:WORD_W] = share_word;
+          end else begin
+            flit_if[p*WORD_W+:WORD_W] = flit_idle[p*WORD_W+:WORD_W];
+          end
+        end
+        flit_next = slot_new ? flit_if : flit_idle;
       end
     end
-    flit_next = slot_new ? flit_if : flit_idle;
-  end
+  endgenerate
 
   always @(posedge clk) begin
     flit_reg <= flit_next;
@@ -424,6 +483,8 @@ module rgl_tx_packer #(
       share_valid_reg <= 1'b0;
       share_reg       <= 4'd0;
       done_reg        <= 1'b0;
+      beat_reg        <= {`RGL_BEAT_W{1'b0}};
+      beat_done_reg   <= 1'b0;
     end else begin
       client_open_reg <= open_now;
       drop_reg        <= link_reset ? open_now : (drop_reg & open_now);
@@ -433,6 +494,8 @@ module rgl_tx_packer #(
       share_valid_reg <= tx_run;
       share_reg       <= tx_share;
       done_reg        <= tx_run & tx_slot_end;
+      beat_reg        <= beat_now;
+      beat_done_reg   <= tx_run & beat_last;
 
       if (link_reset) begin
         queue_count_reg <= {QW{1'b0}};
@@ -466,5 +529,7 @@ module rgl_tx_packer #(
   assign share_valid = share_valid_reg;
   assign share = share_reg;
   assign flit_done = done_reg;
+  assign beat = beat_reg;
+  assign beat_done = beat_done_reg;
 
 endmodule

@@ -10,24 +10,26 @@ module rgl_tx_protect #(
     input wire [`RGL_LINK_W-1:0] link_state,
 
     // PACKER, T2
-    input  wire [`RGL_PAY_BITS-1:0] pk_flit_words,
-    input  wire [ `RGL_COUNT_W-1:0] pk_flit_count,
-    input  wire                     pk_share_valid,
-    input  wire [              3:0] pk_share,
-    input  wire                     pk_flit_done,
-    output wire [             63:0] pay_crc,
-    output wire [             47:0] pay_parity,
+    input  wire [(LANES >= 16 ? `RGL_PAY_BITS : `RGL_BEAT_BITS)-1:0] pk_flit_words,
+    input  wire [                                  `RGL_COUNT_W-1:0] pk_flit_count,
+    input  wire                                                      pk_share_valid,
+    input  wire [                                               3:0] pk_share,
+    input  wire                                                      pk_flit_done,
+    input  wire [                                   `RGL_BEAT_W-1:0] pk_beat,
+    input  wire                                                      pk_beat_done,
+    output wire [                                              63:0] pay_crc,
+    output wire [                                              47:0] pay_parity,
 
     // REPLAY, T3
-    input wire                     rp_valid,
-    input wire                     rp_resend,
-    input wire                     rp_payload,
-    input wire [   `RGL_SEQ_W-1:0] rp_seq,
-    input wire [`RGL_PAY_BITS-1:0] rp_words,
-    input wire [ `RGL_COUNT_W-1:0] rp_count,
-    input wire [             63:0] rp_crc,
-    input wire [             47:0] rp_parity,
-    input wire [              3:0] rp_share,
+    input wire                                                      rp_valid,
+    input wire                                                      rp_resend,
+    input wire                                                      rp_payload,
+    input wire [                                    `RGL_SEQ_W-1:0] rp_seq,
+    input wire [(LANES >= 16 ? `RGL_PAY_BITS : `RGL_BEAT_BITS)-1:0] rp_words,
+    input wire [                                  `RGL_COUNT_W-1:0] rp_count,
+    input wire [                                              63:0] rp_crc,
+    input wire [                                              47:0] rp_parity,
+    input wire [                                               3:0] rp_share,
 
     // ACK AND MESSAGES, T3
     input  wire [`RGL_SEQ_W-1:0] ack_seq,
@@ -41,12 +43,13 @@ module rgl_tx_protect #(
     input  wire [`RGL_MSG_W-1:0] fc_msg,
     output wire                  fc_msg_taken,
 
-    // FLIT, T3
-    output wire [`RGL_FLIT_BITS-1:0] flit,
-    output wire                      flit_valid,
-    output wire [               3:0] share,
-    output wire                      ev_tx_flit,
-    output wire                      ev_tx_nop
+    // FLIT OR BEAT, T3, AND PROTECTED BEAT, T4
+    output wire [LANES*`RGL_LANE_BITS-1:0] flit,
+    output wire                            flit_valid,
+    output wire [                     3:0] share,
+    output wire [LANES*`RGL_LANE_BITS-1:0] protected_beat,
+    output wire                            ev_tx_flit,
+    output wire                            ev_tx_nop
 );
 
   localparam PAY_BYTES = `RGL_PAY_BITS / 8;
@@ -60,6 +63,12 @@ module rgl_tx_protect #(
   localparam [31:0] LAST_SHARE = MAX_SHARES - 1;
   localparam [3:0] SPLIT_INDEX = SPLIT_SHARE[3:0];
   localparam [3:0] LAST_INDEX = LAST_SHARE[3:0];
+  // The small build protects a flit beat by beat, and its shares carry no payload terms.
+  localparam SMALL = (LANES >= 16) ? 0 : 1;
+  localparam WORDS_BITS = SMALL ? `RGL_BEAT_BITS : `RGL_PAY_BITS;
+  localparam BEAT_LP_BYTE = `RGL_LP_BYTE - (`RGL_BEATS - 1) * `RGL_BEAT_BITS / 8;
+  localparam integer LAST_BEAT_I = `RGL_BEATS - 1;
+  localparam [`RGL_BEAT_W-1:0] LAST_BEAT = LAST_BEAT_I[`RGL_BEAT_W-1:0];
 
   // Framing in T3 comes from the replay unit. The packer's share index is the same one a
   // cycle earlier, and only the bound checker compares the two.
@@ -68,24 +77,31 @@ module rgl_tx_protect #(
   // verilator lint_on UNUSEDSIGNAL
 
   // PAYLOAD TERMS, T2
-  rgl_crc64_bytes #(
-      .BYTES(PAY_BYTES)
-  ) u_pay_crc (
-      .crc_in (`RGL_CRC_INIT),
-      .data   (pk_flit_words),
-      .crc_out(pay_crc)
-  );
+  generate
+    if (!SMALL) begin : g_pay_terms
+      rgl_crc64_bytes #(
+          .BYTES(PAY_BYTES)
+      ) u_pay_crc (
+          .crc_in (`RGL_CRC_INIT),
+          .data   (pk_flit_words),
+          .crc_out(pay_crc)
+      );
 
-  rgl_rs_parity #(
-      .FIRST(0),
-      .BYTES(PAY_BYTES)
-  ) u_pay_parity (
-      .data  (pk_flit_words),
-      .parity(pay_parity)
-  );
+      rgl_rs_parity #(
+          .FIRST(0),
+          .BYTES(PAY_BYTES)
+      ) u_pay_parity (
+          .data  (pk_flit_words),
+          .parity(pay_parity)
+      );
+    end else begin : g_no_terms
+      assign pay_crc = 64'd0;
+      assign pay_parity = 48'd0;
+    end
+  endgenerate
 
   // STAGE-3 COPY
-  reg [`RGL_PAY_BITS-1:0] words_reg;
+  reg [WORDS_BITS-1:0] words_reg;
   reg [`RGL_COUNT_W-1:0] count_reg;
   reg [63:0] crc_reg;
   reg [47:0] parity_reg;
@@ -106,7 +122,7 @@ module rgl_tx_protect #(
   end
 
   // SOURCE SELECT, T3
-  wire [`RGL_PAY_BITS-1:0] words = rp_resend ? rp_words : words_reg;
+  wire [WORDS_BITS-1:0] words = rp_resend ? rp_words : words_reg;
   wire [`RGL_COUNT_W-1:0] count = rp_resend ? rp_count : count_reg;
   wire [63:0] crc_term = rp_resend ? rp_crc : crc_reg;
   wire [47:0] parity_term = rp_resend ? rp_parity : parity_reg;
@@ -161,97 +177,157 @@ module rgl_tx_protect #(
   assign lp[`RGL_LP_ACK]   = active ? ack_seq : {`RGL_SEQ_W{1'b0}};
   assign lp[`RGL_LP_MSG]   = msg;
 
-  // CRC AND PARITY COMPLETION
-  // Both codes are linear, so the payload terms are advanced by small constant trees over
-  // the link payload and the CRC bytes. The tail parity is one constant matrix over the
-  // CRC term and the link payload, not the CRC tree then the parity tree: the replayed
-  // CRC term arrives late.
-  localparam COMP_W = 64 + `RGL_LP_W;
-
-  wire [63:0] crc;
-  wire [63:0] crc_field;  // most significant byte first
-  wire [47:0] tail_parity;
-
-  rgl_crc64_bytes #(
-      .BYTES(LP_BYTES)
-  ) u_lp_crc (
-      .crc_in (crc_term),
-      .data   (lp),
-      .crc_out(crc)
-  );
-
-  genvar b;
   generate
-    for (b = 0; b < 8; b = b + 1) begin : g_crc_byte
-      assign crc_field[8*b+7:8*b] = crc[63-8*b:56-8*b];
-    end
-  endgenerate
+    if (!SMALL) begin : g_flit
+      // CRC AND PARITY COMPLETION
+      // Both codes are linear, so the payload terms are advanced by small constant trees over
+      // the link payload and the CRC bytes. The tail parity is one constant matrix over the
+      // CRC term and the link payload, not the CRC tree then the parity tree: the replayed
+      // CRC term arrives late.
+      localparam COMP_W = 64 + `RGL_LP_W;
 
-  wire [8*TAIL_BYTES-1:0] tail = {crc_field, lp};
-
-  // column j: the tail parity of input bit j alone, constant after elaboration
-  wire [47:0] comp_col[0:COMP_W-1];
-  wire [COMP_W-1:0] comp_row[0:47];
-  wire [COMP_W-1:0] comp_in = {lp, crc_term};
-
-  genvar j;
-  genvar o;
-  generate
-    for (j = 0; j < COMP_W; j = j + 1) begin : g_col
-      localparam [COMP_W-1:0] UNIT = {{(COMP_W - 1) {1'b0}}, 1'b1} << j;
-      wire [63:0] unit_crc;
-      wire [63:0] unit_field;
+      wire [63:0] crc;
+      wire [63:0] crc_field;  // most significant byte first
+      wire [47:0] tail_parity;
 
       rgl_crc64_bytes #(
           .BYTES(LP_BYTES)
-      ) u_crc (
-          .crc_in (UNIT[63:0]),
-          .data   (UNIT[COMP_W-1:64]),
-          .crc_out(unit_crc)
+      ) u_lp_crc (
+          .crc_in (crc_term),
+          .data   (lp),
+          .crc_out(crc)
       );
 
-      for (b = 0; b < 8; b = b + 1) begin : g_byte
-        assign unit_field[8*b+7:8*b] = unit_crc[63-8*b:56-8*b];
+      genvar b;
+      for (b = 0; b < 8; b = b + 1) begin : g_crc_byte
+        assign crc_field[8*b+7:8*b] = crc[63-8*b:56-8*b];
       end
 
-      rgl_rs_parity #(
-          .FIRST(`RGL_LP_BYTE),
-          .BYTES(TAIL_BYTES)
-      ) u_parity (
-          .data  ({unit_field, UNIT[COMP_W-1:64]}),
-          .parity(comp_col[j])
-      );
+      wire [8*TAIL_BYTES-1:0] tail = {crc_field, lp};
 
-      for (o = 0; o < 48; o = o + 1) begin : g_bit
-        assign comp_row[o][j] = comp_col[j][o];
+      // column j: the tail parity of input bit j alone, constant after elaboration
+      wire [47:0] comp_col[0:COMP_W-1];
+      wire [COMP_W-1:0] comp_row[0:47];
+      wire [COMP_W-1:0] comp_in = {lp, crc_term};
+
+      genvar j;
+      genvar o;
+      for (j = 0; j < COMP_W; j = j + 1) begin : g_col
+        localparam [COMP_W-1:0] UNIT = {{(COMP_W - 1) {1'b0}}, 1'b1} << j;
+        wire [63:0] unit_crc;
+        wire [63:0] unit_field;
+
+        rgl_crc64_bytes #(
+            .BYTES(LP_BYTES)
+        ) u_crc (
+            .crc_in (UNIT[63:0]),
+            .data   (UNIT[COMP_W-1:64]),
+            .crc_out(unit_crc)
+        );
+
+        for (b = 0; b < 8; b = b + 1) begin : g_byte
+          assign unit_field[8*b+7:8*b] = unit_crc[63-8*b:56-8*b];
+        end
+
+        rgl_rs_parity #(
+            .FIRST(`RGL_LP_BYTE),
+            .BYTES(TAIL_BYTES)
+        ) u_parity (
+            .data  ({unit_field, UNIT[COMP_W-1:64]}),
+            .parity(comp_col[j])
+        );
+
+        for (o = 0; o < 48; o = o + 1) begin : g_bit
+          assign comp_row[o][j] = comp_col[j][o];
+        end
       end
-    end
 
-    for (o = 0; o < 48; o = o + 1) begin : g_tail
-      assign tail_parity[o] = ^(comp_in & comp_row[o]);
-    end
-  endgenerate
+      for (o = 0; o < 48; o = o + 1) begin : g_tail
+        assign tail_parity[o] = ^(comp_in & comp_row[o]);
+      end
 
-  // FLIT END HOLD
-  wire [8*END_BYTES-1:0] flit_end = {parity_term ^ tail_parity, tail};
-  wire [8*END_BYTES-1:0] sent_end;
+      // FLIT END HOLD
+      wire [8*END_BYTES-1:0] flit_end = {parity_term ^ tail_parity, tail};
+      wire [8*END_BYTES-1:0] sent_end;
 
-  generate
-    if (SPLIT_SHARE < LAST_SHARE) begin : g_hold
-      reg [8*END_BYTES-1:0] end_hold_reg;
+      if (SPLIT_SHARE < LAST_SHARE) begin : g_hold
+        reg [8*END_BYTES-1:0] end_hold_reg;
+
+        always @(posedge clk) begin
+          if (rp_valid & split_share) end_hold_reg <= flit_end;
+        end
+
+        assign sent_end = split_last ? end_hold_reg : flit_end;
+      end else begin : g_direct
+        assign sent_end = flit_end;
+      end
+
+      // FLIT, T3
+      assign flit = {sent_end, words};
+      assign protected_beat = {LANES * `RGL_LANE_BITS{1'b0}};
+
+      // the beat framing of the small build
+      // verilator lint_off UNUSEDSIGNAL
+      wire unused_beat = ^{pk_beat, pk_beat_done};
+      // verilator lint_on UNUSEDSIGNAL
+    end else begin : g_beat
+      // BEAT FRAMING, T3
+      reg [`RGL_BEAT_W-1:0] beat_reg;
+      reg beat_done_reg;
 
       always @(posedge clk) begin
-        if (rp_valid & split_share) end_hold_reg <= flit_end;
+        beat_reg <= pk_beat;
       end
 
-      assign sent_end = split_last ? end_hold_reg : flit_end;
-    end else begin : g_direct
-      assign sent_end = flit_end;
+      always @(posedge clk) begin
+        if (!rst_n) beat_done_reg <= 1'b0;
+        else beat_done_reg <= pk_share_valid & pk_beat_done;
+      end
+
+      // LINK PAYLOAD INTO BEAT 3
+      // At x1 the link payload is built in share 14 and beat 3 is complete only in
+      // share 15, so the link payload waits one cycle in a register.
+      reg  [     `RGL_LP_W-1:0] lp_hold_reg;
+      wire [     `RGL_LP_W-1:0] lp_beat = split_last ? lp_hold_reg : lp;
+      wire                      beat_last = beat_reg == LAST_BEAT;
+      reg  [`RGL_BEAT_BITS-1:0] beat_in;
+
+      always @(posedge clk) begin
+        if (rp_valid && split_share) lp_hold_reg <= lp;
+      end
+
+      always @(*) begin
+        beat_in = words;
+        if (beat_last) beat_in[8*BEAT_LP_BYTE+:`RGL_LP_W] = lp_beat;
+      end
+
+      // CRC AND PARITY, BEAT BY BEAT
+      rgl_tx_beat_protect #(
+          .LANES(LANES)
+      ) u_beat_protect (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .s_beat_data (beat_in),
+          .s_beat_valid(rp_valid & beat_done_reg),
+          .s_beat_index(beat_reg),
+          .m_beat_data (protected_beat),
+          // the output register loads only with a beat and is used as the striper's tap 1
+          // verilator lint_off PINCONNECTEMPTY
+          .m_beat_valid(),
+          .m_beat_index()
+          // verilator lint_on PINCONNECTEMPTY
+      );
+
+      // BEAT, T3
+      assign flit = beat_in;
+
+      // Terms of the large build, which rows of the small build do not keep.
+      // verilator lint_off UNUSEDSIGNAL
+      wire unused_terms = ^{crc_term, parity_term};
+      // verilator lint_on UNUSEDSIGNAL
     end
   endgenerate
 
-  // FLIT, T3
-  assign flit = {sent_end, words};
   assign flit_valid = rp_valid;
   assign share = rp_share;
 

@@ -18,19 +18,27 @@ module rgl_lane_stripe_checker #(
 );
 
   // TRANSMIT
+  // A share at T3 is in the output register one cycle later on the large build and four
+  // cycles later on the small build.
+  localparam int Lag = (LANES >= 16) ? 1 : 4;
+
   a_valid_follows :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
+      rst_n, Lag
   ) |-> phy_tx_valid == $past(
-      tx_flit_valid
+      tx_flit_valid, Lag
   ));
 
   a_valid_low_in_reset :
   assert property (@(posedge clk) !rst_n |=> !phy_tx_valid);
 
   // Lanes above the width in force carry zero.
-  logic [`RGL_WIDTH_W-1:0] out_width;
-  always_ff @(posedge clk) out_width <= tx_width_t3;
+  logic [`RGL_WIDTH_W-1:0] width_lag[Lag];
+  wire [`RGL_WIDTH_W-1:0] out_width = width_lag[Lag-1];
+  always_ff @(posedge clk) begin
+    width_lag[0] <= tx_width_t3;
+    for (int i = 1; i < Lag; i++) width_lag[i] <= width_lag[i-1];
+  end
   for (genvar gl = 1; gl < LANES; gl++) begin : g_lane
     a_idle_lane_zero :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -38,7 +38,7 @@ module rgl_tx_packer_checker #(
     input logic                     closed_now,
     input logic [     DEPTH*32-1:0] queue_kept,
     input logic [     2*WIDTHS-1:0] drops,
-    input logic [           1887:0] flit_words,
+    input logic [(LANES >= 16 ? 1888 : 512)-1:0] flit_words,
     input logic [              5:0] flit_count,
     input logic                     flit_done
 );
@@ -163,9 +163,13 @@ module rgl_tx_packer_checker #(
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(flit_count) <= PAY);
 
+  // On the small build the register holds the flit's last beat, words 48 to 63.
+  localparam int TailBase = (LANES >= 16) ? 0 : 48;
+  wire [5:0] tail_words = (int'(flit_count) > TailBase) ? 6'(int'(flit_count) - TailBase) : 6'd0;
+
   a_zero_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flit_done |-> (flit_words >> (32 * int'(flit_count))) == '0);
+      flit_done |-> (flit_words >> (32 * int'(tail_words))) == '0);
 
 endmodule
 

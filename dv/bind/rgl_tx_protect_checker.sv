@@ -157,7 +157,7 @@ bind rgl_tx_protect rgl_tx_protect_checker #(
     .fc_msg_valid  (fc_msg_valid),
     .fc_msg        (fc_msg),
     .fc_msg_taken  (fc_msg_taken),
-    .flit_lp       (flit[8*`RGL_LP_BYTE+:`RGL_LP_W]),
+    .flit_lp       (lp),
     .flit_valid    (flit_valid),
     .share         (share),
     .ev_tx_flit    (ev_tx_flit),

@@ -7,6 +7,7 @@ dv/bind/rgl_tx_packer_checker.sv
 dv/bind/rgl_tx_protect_checker.sv
 dv/bind/rgl_replay_checker.sv
 dv/bind/rgl_lane_stripe_checker.sv
+dv/bind/rgl_tx_beat_protect_checker.sv
 dv/bind/rgl_width_ctrl_checker.sv
 dv/bind/rgl_rx_fec_checker.sv
 dv/bind/rgl_rx_sequencer_checker.sv

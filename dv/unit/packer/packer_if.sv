@@ -7,6 +7,7 @@ interface packer_if #(
 );
 
   localparam int SEGMENTS = LANES / 2;
+  localparam int OUT_BITS = (LANES >= 16) ? 1888 : 512;  // flit or beat register
 
   logic                    rst_n;
   logic                    s_tx_valid;
@@ -31,10 +32,12 @@ interface packer_if #(
   logic [             1:0] tx_width;
   logic                    slot_new;
   logic                    accept;
-  logic [          1887:0] flit_words;
+  logic [    OUT_BITS-1:0] flit_words;
   logic [             5:0] flit_count;
   logic                    share_valid;
   logic [             3:0] share;
   logic                    flit_done;
+  logic [             1:0] beat;
+  logic                    beat_done;
 
 endinterface

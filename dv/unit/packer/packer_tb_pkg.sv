@@ -11,6 +11,9 @@ package packer_tb_pkg;
   localparam int THRESHOLD = BEAT_MAX + SHARE_MAX;
   localparam int WIDTHS = (LANES > 8) ? 4 : $clog2(LANES) + 1;
   localparam int MAX_ERRORS = 20;
+  // The small build presents one 16-word beat of the flit instead of the flit.
+  localparam bit SMALL = LANES < 16;
+  localparam int BEAT_WORDS = 16;
 
   typedef struct packed {
     logic        last;  // last body word of a packet
@@ -214,6 +217,8 @@ package packer_tb_pkg;
     int p_share;
     bit p_done;
     int p_count;
+    int p_beat = 0;  // beat of the last share, small build
+    bit p_beat_done;
     bit [31:0] p_flit[PAY];
 
     int stat_closes = 0;
@@ -280,6 +285,12 @@ package packer_tb_pkg;
       p_share_valid = run;
       p_share = share_idx;
       p_done = run && slot_end;
+      p_beat_done = 1'b0;
+      if (SMALL && run) begin
+        int span = (4 * LANES) >> width;
+        p_beat = (span * share_idx) / BEAT_WORDS;
+        p_beat_done = ((span * (share_idx + 1)) % BEAT_WORDS) == 0;
+      end
       if (link_reset) begin
         queue.delete();
         stage.delete();
@@ -548,16 +559,40 @@ package packer_tb_pkg;
           fail($sformatf("share %0d, expected %0d", vif.share, md.p_share));
         if (vif.flit_count !== 6'(md.p_count))
           fail($sformatf("flit_count %0d, expected %0d", vif.flit_count, md.p_count));
-        for (int i = 0; i < PAY; i++) begin
-          if (vif.flit_words[32*i+:32] !== md.p_flit[i]) begin
-            fail($sformatf(
-                 "flit word %0d is %h, expected %h (count %0d)",
-                 i,
-                 vif.flit_words[32*i+:32],
-                 md.p_flit[i],
-                 md.p_count
-                 ));
-            break;
+        if (SMALL) begin
+          if (md.p_share_valid && vif.beat !== 2'(md.p_beat))
+            fail($sformatf("beat %0d, expected %0d", vif.beat, md.p_beat));
+          if (vif.beat_done !== md.p_beat_done)
+            fail($sformatf("beat_done %0b, expected %0b", vif.beat_done, md.p_beat_done));
+          // the beat register holds the flit words of the last share's beat, zero past the payload
+          for (int i = 0; i < BEAT_WORDS; i++) begin
+            int fw = BEAT_WORDS * md.p_beat + i;
+            bit [31:0] want = (fw < PAY) ? md.p_flit[fw] : 32'd0;
+            if (vif.flit_words[32*i+:32] !== want) begin
+              fail($sformatf(
+                   "beat %0d word %0d (flit word %0d) is %h, expected %h (count %0d)",
+                   md.p_beat,
+                   i,
+                   fw,
+                   vif.flit_words[32*i+:32],
+                   want,
+                   md.p_count
+                   ));
+              break;
+            end
+          end
+        end else begin
+          for (int i = 0; i < PAY; i++) begin
+            if (vif.flit_words[32*i+:32] !== md.p_flit[i]) begin
+              fail($sformatf(
+                   "flit word %0d is %h, expected %h (count %0d)",
+                   i,
+                   vif.flit_words[32*i+:32],
+                   md.p_flit[i],
+                   md.p_count
+                   ));
+              break;
+            end
           end
         end
       end

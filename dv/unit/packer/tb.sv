@@ -41,7 +41,9 @@ module tb;
       .flit_count    (bus.flit_count),
       .share_valid   (bus.share_valid),
       .share         (bus.share),
-      .flit_done     (bus.flit_done)
+      .flit_done     (bus.flit_done),
+      .beat          (bus.beat),
+      .beat_done     (bus.beat_done)
   );
 
   env tb_env;

@@ -14,6 +14,9 @@ module tb;
   localparam int LANES = `SEQ_LANES;
   localparam int ROUND = 24;  // channel delay each way
   localparam int NAK_RETRY = 120;
+  // The small build's replay unit takes and gives 16-word beats.
+  localparam bit SMALL = LANES < 16;
+  localparam int PK_BITS = SMALL ? `RGL_BEAT_BITS : `RGL_PAY_BITS;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -35,9 +38,11 @@ module tb;
   // SENDER SIDE
   logic slot_new;
   logic row_free;
-  logic [`RGL_PAY_BITS-1:0] pk_words;
+  logic [PK_BITS-1:0] pk_words;
   logic [`RGL_COUNT_W-1:0] pk_count;
   logic pk_valid;
+  logic [`RGL_BEAT_W-1:0] pk_beat;
+  logic pk_beat_done;
   logic [63:0] pk_crc;
   logic [47:0] pk_parity;
   logic a_lp_valid;
@@ -47,7 +52,7 @@ module tb;
   logic out_resend;
   logic out_payload;
   logic [`RGL_SEQ_W-1:0] out_seq;
-  logic [`RGL_PAY_BITS-1:0] out_words;
+  logic [PK_BITS-1:0] out_words;
   logic [`RGL_COUNT_W-1:0] out_count;
   logic [63:0] out_crc;
   logic [47:0] out_parity;
@@ -93,6 +98,8 @@ module tb;
       .pk_share_valid (pk_valid),
       .pk_share       (share_t2),
       .pk_flit_done   (pk_valid && share_t2 == last_share),
+      .pk_beat        (pk_beat),
+      .pk_beat_done   (pk_beat_done),
       .pay_crc        (pk_crc),
       .pay_parity     (pk_parity),
       .rx_lp_valid    (a_lp_valid),
@@ -180,23 +187,54 @@ module tb;
     new_t2 <= rst_n && slot_new && !link_reset;
   end
 
+  function automatic words_t flit_words(int unsigned id);
+    words_t words;
+    for (int w = 0; w < `RGL_PAY_WORDS; w++) words[32*w+:32] = id * 32'h9e37_79b9 + w;
+    return words;
+  endfunction
+
+  // On the small build a slot has 4, 8 or 16 shares, one, two or four per
+  // beat, and the beat goes to the replay unit with the share that completes it.
+  int unsigned beat_shares;
+  words_t padded_t2;
+
   always_comb begin
     pk_valid = rst_n;
     pk_words = '0;
     pk_count = '0;
     pk_crc = '0;
     pk_parity = '0;
-    if (new_t2 && traffic && share_t2 == last_share) begin
-      for (int w = 0; w < `RGL_PAY_WORDS; w++) pk_words[32*w+:32] = flit_id * 32'h9e37_79b9 + w;
+    pk_beat = '0;
+    pk_beat_done = 1'b0;
+    padded_t2 = '0;
+    if (SMALL) begin
+      pk_beat = `RGL_BEAT_W'(share_t2 / beat_shares);
+      pk_beat_done = pk_valid && (share_t2 % beat_shares) == beat_shares - 1;
+      if (new_t2 && traffic) begin
+        padded_t2 = flit_words(flit_id);
+        pk_words = PK_BITS'({64'd0, padded_t2} >> (`RGL_BEAT_BITS * pk_beat));
+        if (share_t2 >= lp_share) pk_count = 6'(1 + flit_id % 59);
+      end
+    end else if (new_t2 && traffic && share_t2 == last_share) begin
+      pk_words = PK_BITS'(flit_words(flit_id));
       pk_count = 6'(1 + flit_id % 59);
       pk_crc = {32'hc0de_0000, flit_id};
       pk_parity = {16'h0a0a, flit_id};
     end
   end
 
-  words_t t3_words;
+  logic [PK_BITS-1:0] t3_words;
   logic [`RGL_COUNT_W-1:0] t3_count;
   logic [63:0] t3_crc;
+  logic t3_beat_done;
+  logic [`RGL_BEAT_W-1:0] t3_beat;
+  logic [`RGL_BEATS*`RGL_BEAT_BITS-1:0] t3_assembly;  // beats of the flit at T3, small build
+  // The payload flag, number and count are valid in the link-payload share, share 14 of 16
+  // at x1 on the small build and the last share otherwise.
+  logic [3:0] lp_share;
+  logic lp_payload;
+  logic [`RGL_SEQ_W-1:0] lp_seq;
+  logic [`RGL_COUNT_W-1:0] lp_count;
 
   // PIPELINES OF THE RECEIVER INPUT
   flit_c r2_flit;
@@ -240,25 +278,37 @@ module tb;
 
       // sender side: written flits and flits on the wire
       if (new_t2 && traffic && share_t2 == last_share && pk_count != 0) begin
-        board.written_flit(pk_words, pk_count);
+        board.written_flit(flit_words(flit_id), pk_count);
         flit_id <= flit_id + 1;
       end
       // stage-3 copy of the packer's flit, as the protect unit keeps one
       t3_words <= pk_words;
       t3_count <= pk_count;
       t3_crc   <= pk_crc;
+      t3_beat_done <= pk_beat_done;
+      t3_beat <= pk_beat;
+      if (SMALL && out_valid && t3_beat_done) begin
+        t3_assembly[`RGL_BEAT_BITS*t3_beat+:`RGL_BEAT_BITS] =
+            `RGL_BEAT_BITS'(out_resend ? out_words : t3_words);
+      end
+      if (out_valid && share_t3 == lp_share) begin
+        lp_payload = out_payload;
+        lp_seq = out_seq;
+        lp_count = out_resend ? out_count : t3_count;
+      end
       if (out_valid && share_t3 == last_share) begin
         f = new();
-        f.words = !out_payload ? '0 : out_resend ? out_words : t3_words;
-        f.count = !out_payload ? `RGL_COUNT_NOP : out_resend ? out_count : t3_count;
+        if (SMALL) f.words = !lp_payload ? '0 : words_t'(t3_assembly);
+        else f.words = !out_payload ? '0 : out_resend ? words_t'(out_words) : words_t'(t3_words);
+        f.count = !lp_payload ? `RGL_COUNT_NOP : lp_count;
         // the row keeps the payload terms with the words
-        if (out_payload && out_resend && (out_crc != {32'hc0de_0000, out_parity[31:0]} ||
+        if (!SMALL && out_payload && out_resend && (out_crc != {32'hc0de_0000, out_parity[31:0]} ||
             out_words[31:0] != out_parity[31:0] * 32'h9e37_79b9 || out_parity[47:32] != 16'h0a0a)) begin
           $error("resent flit %0d lost its payload terms", out_seq);
         end
         f.lp = '0;
         f.lp[`RGL_LP_COUNT] = f.count;
-        f.lp[`RGL_LP_SEQ] = out_payload ? out_seq : '0;
+        f.lp[`RGL_LP_SEQ] = lp_payload ? lp_seq : '0;
         fwd.push(f, now);
       end
 
@@ -348,7 +398,10 @@ module tb;
     traffic = 1'b0;
     if (!$value$plusargs("phase_len=%d", phase_len)) phase_len = 4000;
     if (!$value$plusargs("shares=%d", shares)) shares = 1;
+    if (SMALL && shares < 4) shares = 4;
     last_share = 4'(shares - 1);
+    lp_share = (SMALL && shares == 16) ? 4'd14 : last_share;
+    beat_shares = shares / 4;
     hold_room = 9'd8;
     replay_limit = 8'd4;
     rst_n = 1'b0;
@@ -425,7 +478,8 @@ module tb;
       failures++;
       $error("%0d flits never delivered", board.outstanding());
     end
-    if (board.written < phase_len) begin
+    // a slot of the small build takes one cycle per share
+    if (board.written < (SMALL ? phase_len / shares : phase_len)) begin
       failures++;
       $error("only %0d flits written", board.written);
     end
