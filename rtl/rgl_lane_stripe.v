@@ -157,17 +157,20 @@ module rgl_lane_stripe #(
       always @(posedge clk) begin
         if (!rst_n) begin
           valid_pipe_reg <= {STAGES{1'b0}};
+          part_pipe_reg  <= {2 * STAGES{1'b0}};
+          tap_pipe_reg   <= {2 * STAGES{1'b0}};
+          width_pipe_reg <= {`RGL_WIDTH_W * STAGES{1'b0}};
         end else begin
           valid_pipe_reg <= {valid_pipe_reg[STAGES-2:0], tx_flit_valid};
+          part_pipe_reg  <= {part_pipe_reg[2*STAGES-3:0], part_t3};
+          tap_pipe_reg   <= {tap_pipe_reg[2*STAGES-3:0], tap_t3};
+          width_pipe_reg <= {width_pipe_reg[`RGL_WIDTH_W*(STAGES-1)-1:0], tx_width_t3_reg};
         end
       end
 
       always @(posedge clk) begin
-        part_pipe_reg  <= {part_pipe_reg[2*STAGES-3:0], part_t3};
-        tap_pipe_reg   <= {tap_pipe_reg[2*STAGES-3:0], tap_t3};
-        width_pipe_reg <= {width_pipe_reg[`RGL_WIDTH_W*(STAGES-1)-1:0], tx_width_t3_reg};
-        tap2_reg       <= tx_beat;
-        tap3_reg       <= tap2_reg;
+        tap2_reg <= tx_beat;
+        tap3_reg <= tap2_reg;
       end
 
       // SOURCE BEAT, T6

@@ -311,7 +311,7 @@ module rgl_tx_protect #(
           .s_beat_valid(rp_valid & beat_done_reg),
           .s_beat_index(beat_reg),
           .m_beat_data (protected_beat),
-          // the output register loads only with a beat and is used as the striper's tap 1
+          // the striper carries each share's framing itself
           // verilator lint_off PINCONNECTEMPTY
           .m_beat_valid(),
           .m_beat_index()

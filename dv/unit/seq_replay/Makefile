@@ -22,12 +22,12 @@ test: test-sim test-verilator
 
 # Each seed runs once from reset values and once from a random register state.
 # One more run takes two shares per slot (the large build at x8), so the
-# share index is not always zero. The small build runs at x4 and x1 (4 and
-# 16 shares per slot).
+# share index is not always zero. The small build runs at x4, x2 and x1
+# (4, 8 and 16 shares per slot).
 test-sim:
 	@st=0; \
 	$(call check,seq_replay-shares2-1,$(call sim_run,seq_replay-shares2-1,1,$(seq_args) +shares=2)) \
-	$(foreach shares,4 16,$(call check,seq_replay-small-shares$(shares)-1,$(call sim_run,seq_replay-small-shares$(shares)-1,1,$(seq_args) +define+SEQ_LANES=4 +shares=$(shares)))) \
+	$(foreach shares,4 8 16,$(call check,seq_replay-small-shares$(shares)-1,$(call sim_run,seq_replay-small-shares$(shares)-1,1,$(seq_args) +define+SEQ_LANES=4 +shares=$(shares)))) \
 	$(foreach seed,$(SEEDS), \
 	  $(call check,seq_replay-sim-$(seed),$(call sim_run,seq_replay-sim-$(seed),$(seed),$(seq_args))) \
 	  $(call check,seq_replay-random-replay-$(seed),$(call sim_run,seq_replay-random-replay-$(seed),$(seed),$(seq_args) $(call sim_random_start,$(seed),rgl_replay))) \
