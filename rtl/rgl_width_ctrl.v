@@ -239,9 +239,11 @@ module rgl_width_ctrl #(
   wire sw_busy = (state_reg != ST_IDLE);
   wire late_ack = rx_ack & (state_reg == ST_IDLE) & legal(rx_code);
   // Cycles from msg_taken to the last beat on phy_tx_data: the link payload rides in the last
-  // share at every width but x1, where two shares follow it.
+  // share at every width but x1, where two shares follow it. The small build's striper sends a
+  // share three cycles later than the large build's.
+  localparam [16:0] STRIPE_DELAY = (LANES >= 16) ? 17'd0 : 17'd3;
   wire x1 = ((LANES >> width_now) == 1);
-  wire [16:0] send_delay = x1 ? 17'd2 : 17'd1;
+  wire [16:0] send_delay = (x1 ? 17'd2 : 17'd1) + STRIPE_DELAY;
   wire [`RGL_WIDTH_W-1:0] crossing_code = resolve(target_reg, prio_reg, rx_code, rx_prio);
   // A request for this end's own width is acked as well: after a link loss the two directions
   // can differ, and the change then brings the other one into line.

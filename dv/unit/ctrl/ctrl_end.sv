@@ -120,6 +120,7 @@ module ctrl_end #(
       .tx_flit      (e.tx_flit),
       .tx_flit_valid(e.tx_flit_valid),
       .tx_share     (e.tx_flit_share),
+      .tx_beat      (e.tx_beat),
       .tx_width     (e.tx_width),
       .phy_tx_data  (e.phy_tx_data),
       .phy_tx_valid (e.phy_tx_valid),

@@ -76,7 +76,8 @@ interface ctrl_end_if #(
   logic                      ev_l0p_abandoned;
 
   // LANE STRIPER
-  logic [`RGL_FLIT_BITS-1:0] tx_flit;
+  logic [     LANES*128-1:0] tx_flit;  // flit, or 64-byte beat on the small build
+  logic [     LANES*128-1:0] tx_beat;  // small build, protected beat in T4
   logic                      tx_flit_valid;
   logic [               3:0] tx_flit_share;
   logic [`RGL_FLIT_BITS-1:0] rx_flit;

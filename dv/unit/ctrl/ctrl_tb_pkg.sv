@@ -8,6 +8,9 @@ package ctrl_tb_pkg;
   localparam int SEGMENTS = LANES / 2;
   localparam int BEATS_FULL = 16 / LANES;
   localparam bit LARGE = (LANES == 16);
+  // A share presented at T3 is on phy_tx_data one cycle later on the large build and four
+  // cycles later on the small build, which takes it from 64-byte beats.
+  localparam int TX_LAG = LARGE ? 1 : 4;
   localparam int MAX_MESSAGES = 25;
   localparam int FAIL_TAIL = 500;  // cycles a failed run goes on, for the messages that follow
 
@@ -229,7 +232,9 @@ package ctrl_tb_pkg;
     ctrl_share hist[3];
     ctrl_flit t3_flit;
     ctrl_beat_exp beat_exp;  // presented at T3 this cycle
-    ctrl_beat_exp beat_prev;  // presented at T3 last cycle, now on phy_tx_data
+    ctrl_beat_exp beat_line[TX_LAG];  // presented at T3 in the last TX_LAG cycles
+    ctrl_beat_exp beat_prev;  // presented at T3 TX_LAG cycles ago, now on phy_tx_data
+    beat_t protected_next;  // small build, beat completed at T3 this cycle
     int unsigned serial;
     ctrl_flit sent[int unsigned];  // flits sent to the partner, by serial
     int restart_count;
@@ -345,8 +350,9 @@ package ctrl_tb_pkg;
       this.vif  = vif;
       this.env  = env;
       foreach (hist[i]) hist[i] = new();
-      beat_exp  = new();
-      beat_prev = new();
+      beat_exp = new();
+      foreach (beat_line[i]) beat_line[i] = new();
+      beat_prev = beat_line[TX_LAG-1];
       clear_model();
     endfunction
 
@@ -372,7 +378,7 @@ package ctrl_tb_pkg;
       restart_count = 0;
       t3_flit = null;
       if (beat_exp != null) beat_exp.valid = 0;
-      if (beat_prev != null) beat_prev.valid = 0;
+      foreach (beat_line[i]) if (beat_line[i] != null) beat_line[i].valid = 0;
       foreach (hist[i]) if (hist[i] != null) hist[i].valid = 0;
       ret_q.delete();
       np_release.delete();
@@ -583,11 +589,14 @@ package ctrl_tb_pkg;
       vif.fc_msg_taken = 0;
       vif.wc_msg_taken = 0;
       begin
-        ctrl_beat_exp t = beat_prev;
-        beat_prev = beat_exp;
-        beat_exp  = t;
+        ctrl_beat_exp t = beat_line[TX_LAG-1];
+        for (int i = TX_LAG - 1; i > 0; i--) beat_line[i] = beat_line[i-1];
+        beat_line[0] = beat_exp;
+        beat_prev = beat_line[TX_LAG-1];
+        beat_exp = t;
       end
       beat_exp.valid = 0;
+      if (!LARGE) vif.tx_beat = protected_next;
       h = hist[2];
       if (vif.rst_n && h.valid) begin
         if (h.slot_start || t3_flit == null) begin
@@ -603,7 +612,15 @@ package ctrl_tb_pkg;
           t3_flit.data[250*8+:32] = {7'h5a, 1'(id), 24'(t3_flit.serial)};
         end
         if (h.share == lp_share_of(t3_flit.code)) build_link_payload(t3_flit);
-        vif.tx_flit = t3_flit.data;
+        if (LARGE) begin
+          vif.tx_flit = t3_flit.data;
+        end else begin
+          // beat of the share at T3; the beat protect unit is stood in for by the
+          // register of the beat completed in its last share
+          int beat = h.share >> h.code;
+          vif.tx_flit = t3_flit.data[512*beat+:512];
+          if ((h.share & ((1 << h.code) - 1)) == (1 << h.code) - 1) protected_next = vif.tx_flit;
+        end
         vif.tx_flit_valid = 1;
         vif.tx_flit_share = 4'(h.share);
         beat_exp.valid = 1;
@@ -627,7 +644,7 @@ package ctrl_tb_pkg;
     function void build_link_payload(ctrl_flit f);
       bit [47:0] lp = '0;
       bit [21:0] m = '0;
-      longint sent_cycle = env.cyc + 1 + (beats_of(f.code) - 1 - lp_share_of(f.code));
+      longint sent_cycle = env.cyc + TX_LAG + (beats_of(f.code) - 1 - lp_share_of(f.code));
       if (f.init) begin
         lp[`RGL_LP_COUNT] = `RGL_COUNT_INIT;
         if (vif.fc_msg_valid) begin
@@ -811,18 +828,20 @@ package ctrl_tb_pkg;
       beat_hist[2] = beat_hist[1];
       beat_hist[1] = beat_hist[0];
       beat_hist[0] = beat_prev.data;
-      if (env.cyc - first_cycle_after_reset < 4) return;
+      if (env.cyc - first_cycle_after_reset < 3 + TX_LAG) return;
       if (beat_prev.valid) begin
-        ctrl_log::check(vif.phy_tx_valid === 1'b1, unit_ls(), "phy_tx_valid 1 cycle after T3", "1",
-                        $sformatf("%b", vif.phy_tx_valid));
+        ctrl_log::check(vif.phy_tx_valid === 1'b1, unit_ls(), $sformatf(
+                        "phy_tx_valid %0d cycle(s) after T3", TX_LAG), "1", $sformatf(
+                        "%b", vif.phy_tx_valid));
         if (vif.phy_tx_data !== beat_prev.data) begin
           int off = -1;
           foreach (beat_hist[i]) if (beat_hist[i] == vif.phy_tx_data) off = i + 1;
           ctrl_log::fail(unit_ls(), $sformatf(
-                         "phy_tx_data beat %0d of flit %0d at width code %0d (lane mapping), 1 cycle after T3",
+                         "phy_tx_data beat %0d of flit %0d at width code %0d (lane mapping), %0d cycle(s) after T3",
                          beat_prev.share,
                          beat_prev.flit.serial,
-                         beat_prev.flit.code
+                         beat_prev.flit.code,
+                         TX_LAG
                          ), "mapped bytes", off < 0 ? "different bytes" : $sformatf(
                          "the beat presented at T3 %0d cycles earlier", off));
         end else ctrl_log::pass_check();
