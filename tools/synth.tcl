@@ -27,14 +27,16 @@ foreach {match unit} [regexp -all -inline -line {^\s*(rgl_\w+)\s*#\(} $top_text]
 
 # The receive unpacker holds most of the cells and was still undecided after
 # 15 minutes as one equivalence job, so its parts stay modules too. The RAM
-# wrapper is flattened.
+# wrapper is flattened. Its parse differs by build, so each part is named by a
+# pattern that fits only that name (last letter as ?), which warns instead of
+# failing in the build that does not hold it.
 foreach unit {rgl_rx_unpacker} {
   set unit_file [open rtl/$unit.v]
   set unit_text [read $unit_file]
   close $unit_file
   foreach {match part} [regexp -all -inline -line {^\s*(rgl_\w+)\s+(?:#\(|u_\w+\s*\()} $unit_text] {
     if {$part ne "rgl_ram_1rw"} {
-      lappend unit_modules $part
+      lappend unit_modules [string replace $part end end ?]
     }
   }
 }
