@@ -292,10 +292,10 @@ Receive beats
   presents every window from beat 0 today, so a window is four beats (see
   the known issue below).
 * The unpacker parses one beat per cycle in ``rgl_rx_beat_parse``. Beat *b*
-  of a flit is registered in R3 + b, where every word is decoded as if it
-  were a prefix and the successor pointers are doubled to 8 steps inside the
-  beat, together with the set of words that each word reaches in up to 8
-  steps. In R4 + b the carry register (words from the beat's word 0 to the
+  of a flit is registered in R3 + b, where ``rgl_rx_beat_decode`` decodes
+  every word as if it were a prefix and doubles the successor pointers to 8
+  steps inside the beat, together with the set of words that each word
+  reaches in up to 8 steps. In R4 + b the carry register (words from the beat's word 0 to the
   next prefix, also kept one-hot) picks the chain of prefix and padding
   positions from those sets, the beat's share of the used-word count (the
   count less 16b, 0 to 16) cuts it, and the node that leaves the used words
@@ -310,8 +310,9 @@ Receive beats
   registers drop every beat in R2 to R4. The beats of a flit whose walk has
   not finished at the pulse are therefore dropped with no output and no
   event. A packet open on ``m_rx`` ends with the abort segment, as on the
-  large build, in the first cycle after the pulse in which the output
-  register is free.
+  large build. Nothing is loaded in the cycle of the pulse, so with
+  ``m_rx_ready`` high the abort segment is on ``m_rx`` two cycles after the
+  pulse, and otherwise in the cycle after the waiting beat is taken.
 * The ring takes 16-word beats instead of 59-word flits
   (``rgl_rx_beat_compact`` drops the skipped words), and the formatter's
   ring source holds 16 entries. The read side and the formatter are those
@@ -319,19 +320,19 @@ Receive beats
   formatter's hold register and the ring are empty, as a flit does on the
   large build, so a flit of packets of 8 body words or more takes four
   cycles on ``m_rx`` and every beat meets R6 + b.
-* The first body word of a flit delivered on arrival leaves in R6 only when
-  beat 0 holds a body word. The small build's placement pads shares at x4
-  too, so a flit can open with whole beats of padding (a packet accepted one
-  cycle after a slot's first share starts in share 1), and its first body
-  word then leaves in R6 + b for the first beat *b* that holds one. This is
-  an open fault against the receive latency. Meeting R6 needs beat *b* in
-  R2: the FEC would correct all four beats by R2 and the sequencer would
-  start the four cycles at the first beat with a used word that is not
-  zero. The unpacker would then take a flit from any first beat, and where
-  the skipped words are body words of an open packet (which the sequencer
-  cannot see in R2, because the exit carry of the flit before is known only
-  in this flit's R4) it would have to put out those zero words itself ahead
-  of the first beat. Neither is built.
+* Lead beat. An arrival whose beat 0 has only zero payload words below the
+  count comes with a lead beat in R2 (``sq_upk_lead_valid``,
+  ``sq_upk_lead_beat`` = k, the first beat with a non-zero used word, and
+  ``sq_upk_lead_words``). A second decode (``rgl_rx_beat_decode``, the same
+  unit as the in-order beat's) takes it beside beat 0 in R3. In R4 the carry
+  register tells whether a packet is open at the flit's start. With none
+  open, beats 0 to k - 1 are padding, so the lead beat is walked in place of
+  beat 0 from carry 0 and shown in R5, and the in-order beats 1 to k are
+  dropped when they come. With a packet open, beat 0 starts with its body
+  words and the lead is ignored. Either way the first body word leaves in
+  R6. Padding ends at a share boundary (4 words at x1), so the lead beat's
+  first prefix is never its last word and its first body word is in the
+  same beat. Released flits carry no lead.
 
 Memories
 ~~~~~~~~

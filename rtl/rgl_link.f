@@ -23,6 +23,7 @@ rtl/rgl_hold_buffer.v
 rtl/rgl_hold_beat_buffer.v
 rtl/rgl_rx_sequencer.v
 rtl/rgl_rx_parse.v
+rtl/rgl_rx_beat_decode.v
 rtl/rgl_rx_beat_parse.v
 rtl/rgl_rx_compact.v
 rtl/rgl_rx_beat_compact.v

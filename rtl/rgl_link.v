@@ -154,6 +154,10 @@ module rgl_link #(
   wire                   sq_upk_valid;           // R2, a beat a cycle on the small build
   wire [RX_WORDS_BITS-1:0] sq_upk_words;
   wire [`RGL_BEAT_W-1:0] sq_upk_beat;
+  // lead beat of an arrival whose beat 0 is all zero, small build
+  wire                   sq_upk_lead_valid = 1'b0;
+  wire [`RGL_BEAT_W-1:0] sq_upk_lead_beat = {`RGL_BEAT_W{1'b0}};
+  wire [`RGL_BEAT_BITS-1:0] sq_upk_lead_words = {`RGL_BEAT_BITS{1'b0}};
   wire [`RGL_COUNT_W-1:0] sq_upk_count;
   wire                   sq_upk_deliver;         // R4, for the flit given at R2
   wire [`RGL_SEQ_W-1:0]  sq_ack;
@@ -463,6 +467,9 @@ module rgl_link #(
       .in_count         (sq_upk_count),
       .in_deliver       (sq_upk_deliver),
       .in_beat          (sq_upk_beat),
+      .in_lead_valid    (sq_upk_lead_valid),
+      .in_lead_beat     (sq_upk_lead_beat),
+      .in_lead_words    (sq_upk_lead_words),
       .m_rx_valid       (m_rx_valid),
       .m_rx_ready       (m_rx_ready),
       .m_rx_data        (m_rx_data),

@@ -7,22 +7,24 @@ module rgl_rx_beat_parse (
     input  wire                         rst_n,
     input  wire                         link_active,
     input  wire                         link_reset,
-    input  wire                         in_valid,     // R2 + b
+    input  wire                         in_valid,       // R2 + b
     input  wire [      `RGL_BEAT_W-1:0] in_beat,
     input  wire [   `RGL_BEAT_BITS-1:0] in_words,
     input  wire [     `RGL_COUNT_W-1:0] in_count,
-    input  wire                         in_deliver,   // R4, for the flit whose beat 0 came in R2
-    output reg                          out_valid,    // R5 + b, delivered beat
+    input  wire                         in_lead_valid,  // R2, with beat 0 of an arrival
+    input  wire [      `RGL_BEAT_W-1:0] in_lead_beat,
+    input  wire [   `RGL_BEAT_BITS-1:0] in_lead_words,
+    input  wire                         in_deliver,     // R4, for the flit whose beat 0 came in R2
+    output reg                          out_valid,      // R5 + b, delivered beat
     output reg  [   `RGL_BEAT_BITS-1:0] out_words,
     output reg  [  `RGL_BEAT_WORDS-1:0] out_skip,
     output reg  [2*`RGL_BEAT_WORDS-1:0] out_tag,
-    output reg  [  `RGL_BEAT_WORDS-1:0] out_add,      // takes a client slot, delivered beat
-    output reg  [  `RGL_BEAT_WORDS-1:0] out_round,    // rounds up to a segment
-    output reg                          ev_protocol   // one per flit
+    output reg  [  `RGL_BEAT_WORDS-1:0] out_add,        // takes a client slot, delivered beat
+    output reg  [  `RGL_BEAT_WORDS-1:0] out_round,      // rounds up to a segment
+    output reg                          ev_protocol     // one per flit
 );
 
   localparam WORDS = `RGL_BEAT_WORDS;
-  localparam PW = 4;  // word pointer
   localparam CW = 9;  // carry, 0 to 257 words
   localparam HOT = WORDS + 1;  // one-hot carry, word 16 is the next beat's word 0
   localparam SHORT_WORDS = 7;  // packets below 8 body words
@@ -59,120 +61,131 @@ module rgl_rx_beat_parse (
   reg [   `RGL_BEAT_W-1:0] r3_beat_reg;
   reg [`RGL_BEAT_BITS-1:0] r3_words_reg;
   reg [  `RGL_COUNT_W-1:0] r3_count_reg;
+  reg                      r3_lead_valid_reg;
+  reg [   `RGL_BEAT_W-1:0] r3_lead_beat_reg;
+  reg [`RGL_BEAT_BITS-1:0] r3_lead_words_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       r3_valid_reg <= 1'b0;
+      r3_lead_valid_reg <= 1'b0;
     end else begin
       r3_valid_reg <= in_valid && link_active && !link_reset;
+      r3_lead_valid_reg <= in_valid && in_lead_valid && (in_beat == {`RGL_BEAT_W{1'b0}}) &&
+          link_active && !link_reset;
     end
   end
 
   always @(posedge clk) begin
-    r3_beat_reg  <= in_beat;
-    r3_words_reg <= in_words;
-    r3_count_reg <= in_count;
+    r3_beat_reg       <= in_beat;
+    r3_words_reg      <= in_words;
+    r3_count_reg      <= in_count;
+    r3_lead_beat_reg  <= in_lead_beat;
+    r3_lead_words_reg <= in_lead_words;
   end
 
-  // R3 DECODE
-  // Every word is decoded as if it were a prefix. A successor past the beat
-  // makes a node terminal, so the doubling stays inside the beat; the carry
-  // across beats is taken from the exits in R4.
-  reg [     `RGL_COUNT_W-1:0] r3_flit_used;
-  reg [                  4:0] r3_used;  // used words of this beat, 0 to 16
-  reg [            WORDS-1:0] r3_marker;
-  reg [            WORDS-1:0] r3_bad;
-  reg [            WORDS-1:0] r3_short;
-  reg [            WORDS-1:0] r3_below;  // inside the used words
-  reg [            WORDS-1:0] r3_cross;  // successor at or past the used words
-  reg [            WORDS-1:0] r3_exact;  // successor just past the used words
-  reg [         WORDS*CW-1:0] r3_exit;
-  reg [        WORDS*HOT-1:0] r3_exit_hot;
-  reg [               CW-1:0] r3_next;
-  reg [               CW-1:0] r3_left;
-  reg [                 31:0] r3_word;
-  reg [               TW-1:0] r3_ptr1;
-  reg [               TW-1:0] r3_ptr2;
-  reg [               TW-1:0] r3_ptr4;
-  reg [               TW-1:0] r3_ptr8;
-  reg [               TW-1:0] r3_reach1;  // nodes up to 1 step on, itself included
-  reg [               TW-1:0] r3_reach2;
-  reg [               TW-1:0] r3_reach4;
-  reg [               TW-1:0] r3_reach8;
-  reg [WORDS*SHORT_WORDS-1:0] r3_short_end;  // prefix d words back opens a packet of d body words
+  // R3 DECODE of the beat, and beside beat 0 of the lead beat
+  wire [                  4:0] beat_used;
+  wire [            WORDS-1:0] beat_marker;
+  wire [            WORDS-1:0] beat_bad;
+  wire [            WORDS-1:0] beat_short;
+  wire [            WORDS-1:0] beat_below;
+  wire [            WORDS-1:0] beat_cross;
+  wire [            WORDS-1:0] beat_exact;
+  wire [         WORDS*CW-1:0] beat_exit;
+  wire [        WORDS*HOT-1:0] beat_exit_hot;
+  wire [               TW-1:0] beat_far;
+  wire [               TW-1:0] beat_reach;
+  wire [WORDS*SHORT_WORDS-1:0] beat_short_end;
+  wire [                  4:0] lead_used;
+  wire [            WORDS-1:0] lead_marker;
+  wire [            WORDS-1:0] lead_bad;
+  wire [            WORDS-1:0] lead_short;
+  wire [            WORDS-1:0] lead_below;
+  wire [            WORDS-1:0] lead_cross;
+  wire [            WORDS-1:0] lead_exact;
+  wire [         WORDS*CW-1:0] lead_exit;
+  wire [        WORDS*HOT-1:0] lead_exit_hot;
+  wire [               TW-1:0] lead_far;
+  wire [               TW-1:0] lead_reach;
+  wire [WORDS*SHORT_WORDS-1:0] lead_short_end;
 
-  always @* begin
-    r3_flit_used = (r3_count_reg > `RGL_PAY_WORDS) ? {`RGL_COUNT_W{1'b0}} : r3_count_reg;
-    if (r3_flit_used[5:4] > r3_beat_reg) begin
-      r3_used = 5'd16;
-    end else if (r3_flit_used[5:4] == r3_beat_reg) begin
-      r3_used = {1'b0, r3_flit_used[3:0]};
-    end else begin
-      r3_used = 5'd0;
-    end
+  rgl_rx_beat_decode u_decode (
+      .clk      (clk),
+      .words    (r3_words_reg),
+      .beat     (r3_beat_reg),
+      .count    (r3_count_reg),
+      .used     (beat_used),
+      .marker   (beat_marker),
+      .bad      (beat_bad),
+      .short    (beat_short),
+      .below    (beat_below),
+      .cross_end(beat_cross),
+      .exact_end(beat_exact),
+      .exit     (beat_exit),
+      .exit_hot (beat_exit_hot),
+      .far      (beat_far),
+      .reach    (beat_reach),
+      .short_end(beat_short_end)
+  );
 
-    for (p = 0; p < WORDS; p = p + 1) begin
-      r3_word = r3_words_reg[32*p+:32];
-      r3_marker[p] = r3_word[`RGL_PFX_MARK];
-      r3_bad[p] = r3_word[`RGL_PFX_MARK] ? (r3_word[`RGL_PFX_CLASS] == 2'd3) : (r3_word != 32'd0);
-      r3_short[p] = r3_word[`RGL_PFX_MARK] && (r3_word[`RGL_PFX_LEN] < SHORT_WORDS);
-      r3_next = r3_word[`RGL_PFX_MARK] ? (p[CW-1:0] + {1'b0, r3_word[`RGL_PFX_LEN]} + 9'd2) :
-          (p[CW-1:0] + 9'd1);
-      r3_left = r3_next - {4'd0, r3_used};
-      // terminal nodes point at themselves
-      for (q = 0; q < WORDS; q = q + 1) begin
-        if (r3_next < WORDS) begin
-          r3_ptr1[WORDS*p+q] = r3_next[PW-1:0] == q[PW-1:0];
-        end else begin
-          r3_ptr1[WORDS*p+q] = q == p;
-        end
-      end
-      r3_below[p] = p < r3_used;
-      r3_cross[p] = r3_next >= {4'd0, r3_used};
-      r3_exact[p] = r3_next == {4'd0, r3_used};
-      r3_exit[CW*p+:CW] = r3_left;
-      for (q = 0; q < HOT; q = q + 1) begin
-        r3_exit_hot[HOT*p+q] = r3_left == q[CW-1:0];
-      end
-    end
-
-    // doubling, with the set of nodes each one reaches
-    for (p = 0; p < WORDS; p = p + 1) begin
-      r3_reach1[WORDS*p+:WORDS] = r3_ptr1[WORDS*p+:WORDS];
-      r3_reach1[WORDS*p+p] = 1'b1;
-    end
-    for (p = 0; p < WORDS; p = p + 1) begin
-      r3_ptr2[WORDS*p+:WORDS] = row_union(r3_ptr1, r3_ptr1[WORDS*p+:WORDS]);
-      r3_reach2[WORDS*p+:WORDS] = r3_reach1[WORDS*p+:WORDS] |
-          row_union(r3_reach1, r3_ptr1[WORDS*p+:WORDS]);
-    end
-    for (p = 0; p < WORDS; p = p + 1) begin
-      r3_ptr4[WORDS*p+:WORDS] = row_union(r3_ptr2, r3_ptr2[WORDS*p+:WORDS]);
-      r3_reach4[WORDS*p+:WORDS] = r3_reach2[WORDS*p+:WORDS] |
-          row_union(r3_reach2, r3_ptr2[WORDS*p+:WORDS]);
-    end
-    for (p = 0; p < WORDS; p = p + 1) begin
-      r3_ptr8[WORDS*p+:WORDS] = row_union(r3_ptr4, r3_ptr4[WORDS*p+:WORDS]);
-      r3_reach8[WORDS*p+:WORDS] = r3_reach4[WORDS*p+:WORDS] |
-          row_union(r3_reach4, r3_ptr4[WORDS*p+:WORDS]);
-    end
-
-    for (p = 0; p < WORDS; p = p + 1) begin
-      for (d = 1; d <= SHORT_WORDS; d = d + 1) begin
-        if (p >= d) begin
-          r3_short_end[SHORT_WORDS*p+d-1] = r3_words_reg[32*(p-d)+`RGL_PFX_MARK] &&
-              (r3_words_reg[32*(p-d)+:`RGL_LEN_W] == d[`RGL_LEN_W-1:0] - 1'b1);
-        end else begin
-          r3_short_end[SHORT_WORDS*p+d-1] = 1'b0;
-        end
-      end
-    end
-  end
+  rgl_rx_beat_decode u_lead_decode (
+      .clk      (clk),
+      .words    (r3_lead_words_reg),
+      .beat     (r3_lead_beat_reg),
+      .count    (r3_count_reg),
+      .used     (lead_used),
+      .marker   (lead_marker),
+      .bad      (lead_bad),
+      .short    (lead_short),
+      .below    (lead_below),
+      .cross_end(lead_cross),
+      .exact_end(lead_exact),
+      .exit     (lead_exit),
+      .exit_hot (lead_exit_hot),
+      .far      (lead_far),
+      .reach    (lead_reach),
+      .short_end(lead_short_end)
+  );
 
   // R3 REGISTERS
-  reg                         r4_valid_reg;
-  reg [      `RGL_BEAT_W-1:0] r4_beat_reg;
-  reg [   `RGL_BEAT_BITS-1:0] r4_words_reg;
+  reg                      r4_valid_reg;
+  reg [   `RGL_BEAT_W-1:0] r4_beat_reg;
+  reg [`RGL_BEAT_BITS-1:0] r4_words_reg;
+  reg                      r4_lead_valid_reg;
+  reg [   `RGL_BEAT_W-1:0] r4_lead_beat_reg;
+  reg [`RGL_BEAT_BITS-1:0] r4_lead_words_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r4_valid_reg <= 1'b0;
+      r4_lead_valid_reg <= 1'b0;
+    end else begin
+      r4_valid_reg <= r3_valid_reg && link_active && !link_reset;
+      r4_lead_valid_reg <= r3_lead_valid_reg && link_active && !link_reset;
+    end
+  end
+
+  always @(posedge clk) begin
+    r4_beat_reg       <= r3_beat_reg;
+    r4_words_reg      <= r3_words_reg;
+    r4_lead_beat_reg  <= r3_lead_beat_reg;
+    r4_lead_words_reg <= r3_lead_words_reg;
+  end
+
+  // CARRY
+  reg [               CW-1:0] carry_reg;  // words to the next prefix, from the beat's word 0
+  reg [              HOT-1:0] carry_hot_reg;  // carry 0 to 16
+
+  // R4 LEAD
+  // With no packet open at the flit's start (carry 0), beats 0 to k - 1 of a
+  // flit with lead beat k hold only padding. The lead is then walked in place
+  // of beat 0, and the in-order beats up to k are dropped when they come.
+  // With a packet open the lead is ignored.
+  reg                         skip_reg;  // in-order beats up to skip_beat_reg are dropped
+  reg [      `RGL_BEAT_W-1:0] skip_beat_reg;
+  reg                         r4_take_lead;
+  reg                         r4_skipped;
   reg [                  4:0] r4_used_reg;
   reg [            WORDS-1:0] r4_marker_reg;
   reg [            WORDS-1:0] r4_bad_reg;
@@ -182,41 +195,49 @@ module rgl_rx_beat_parse (
   reg [            WORDS-1:0] r4_exact_reg;
   reg [         WORDS*CW-1:0] r4_exit_reg;
   reg [        WORDS*HOT-1:0] r4_exit_hot_reg;
-  reg [               TW-1:0] r4_far_reg;  // 8 steps on
-  reg [               TW-1:0] r4_reach_reg;  // up to 8 steps on
+  reg [               TW-1:0] r4_far_reg;
+  reg [               TW-1:0] r4_reach_reg;
   reg [WORDS*SHORT_WORDS-1:0] r4_short_end_reg;
+  reg [   `RGL_BEAT_BITS-1:0] r4_shown_words;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      r4_valid_reg <= 1'b0;
+  always @* begin
+    r4_take_lead = (r4_beat_reg == {`RGL_BEAT_W{1'b0}}) && r4_lead_valid_reg && carry_hot_reg[0];
+    r4_skipped = skip_reg && (r4_beat_reg != {`RGL_BEAT_W{1'b0}}) && (r4_beat_reg <= skip_beat_reg);
+    if (r4_take_lead) begin
+      r4_used_reg      = lead_used;
+      r4_marker_reg    = lead_marker;
+      r4_bad_reg       = lead_bad;
+      r4_short_reg     = lead_short;
+      r4_below_reg     = lead_below;
+      r4_cross_reg     = lead_cross;
+      r4_exact_reg     = lead_exact;
+      r4_exit_reg      = lead_exit;
+      r4_exit_hot_reg  = lead_exit_hot;
+      r4_far_reg       = lead_far;
+      r4_reach_reg     = lead_reach;
+      r4_short_end_reg = lead_short_end;
+      r4_shown_words   = r4_lead_words_reg;
     end else begin
-      r4_valid_reg <= r3_valid_reg && link_active && !link_reset;
+      r4_used_reg      = beat_used;
+      r4_marker_reg    = beat_marker;
+      r4_bad_reg       = beat_bad;
+      r4_short_reg     = beat_short;
+      r4_below_reg     = beat_below;
+      r4_cross_reg     = beat_cross;
+      r4_exact_reg     = beat_exact;
+      r4_exit_reg      = beat_exit;
+      r4_exit_hot_reg  = beat_exit_hot;
+      r4_far_reg       = beat_far;
+      r4_reach_reg     = beat_reach;
+      r4_short_end_reg = beat_short_end;
+      r4_shown_words   = r4_words_reg;
     end
-  end
-
-  always @(posedge clk) begin
-    r4_beat_reg      <= r3_beat_reg;
-    r4_words_reg     <= r3_words_reg;
-    r4_used_reg      <= r3_used;
-    r4_marker_reg    <= r3_marker;
-    r4_bad_reg       <= r3_bad;
-    r4_short_reg     <= r3_short;
-    r4_below_reg     <= r3_below;
-    r4_cross_reg     <= r3_cross;
-    r4_exact_reg     <= r3_exact;
-    r4_exit_reg      <= r3_exit;
-    r4_exit_hot_reg  <= r3_exit_hot;
-    r4_far_reg       <= r3_ptr8;
-    r4_reach_reg     <= r3_reach8;
-    r4_short_end_reg <= r3_short_end;
   end
 
   // R4 CHAIN FROM THE CARRY
   // Beat 0 takes the deliver decision of its own cycle, and the later beats
   // of the flit take it from a register. A beat that is not delivered leaves
   // the carry as it is.
-  reg [     CW-1:0] carry_reg;  // words to the next prefix, from the beat's word 0
-  reg [    HOT-1:0] carry_hot_reg;  // carry 0 to 16
   reg               open_short_reg;
   reg               deliver_reg;  // the flit of the beats after beat 0 is delivered
   reg               flit_bad_reg;  // a protocol error was counted for this flit
@@ -246,8 +267,8 @@ module rgl_rx_beat_parse (
 
   always @* begin
     r4_first = r4_beat_reg == {`RGL_BEAT_W{1'b0}};
-    r4_deliver = r4_valid_reg && (r4_first ? in_deliver : deliver_reg) && link_active &&
-        !link_reset;
+    r4_deliver = r4_valid_reg && (r4_first ? in_deliver : deliver_reg) && !r4_skipped &&
+        link_active && !link_reset;
     r4_start = carry_hot_reg[WORDS-1:0];
     r4_inside = |(r4_start & r4_below_reg);
     r4_carry_left = carry_reg - {4'd0, r4_used_reg};
@@ -329,6 +350,7 @@ module rgl_rx_beat_parse (
       open_short_reg <= 1'b0;
       deliver_reg <= 1'b0;
       flit_bad_reg <= 1'b0;
+      skip_reg <= 1'b0;
       out_valid <= 1'b0;
       ev_protocol <= 1'b0;
     end else begin
@@ -348,6 +370,11 @@ module rgl_rx_beat_parse (
       end else if (r4_valid_reg && r4_beat_reg == LAST_BEAT[`RGL_BEAT_W-1:0]) begin
         deliver_reg <= 1'b0;
       end
+      if (link_reset || !link_active) begin
+        skip_reg <= 1'b0;
+      end else if (r4_valid_reg && r4_first) begin
+        skip_reg <= r4_take_lead;
+      end
       if (r4_deliver) begin
         flit_bad_reg <= (flit_bad_reg && !r4_first) || r4_protocol;
       end
@@ -356,9 +383,15 @@ module rgl_rx_beat_parse (
     end
   end
 
+  always @(posedge clk) begin
+    if (r4_valid_reg && r4_first) begin
+      skip_beat_reg <= r4_lead_beat_reg;
+    end
+  end
+
   // R5 REGISTERS
   always @(posedge clk) begin
-    out_words <= r4_words_reg;
+    out_words <= r4_shown_words;
     out_skip  <= r4_skip;
     out_tag   <= r4_tag;
     out_add   <= r4_deliver ? r4_add : {WORDS{1'b0}};

@@ -15,6 +15,9 @@ module rgl_rx_unpacker #(
     input  wire [            `RGL_BEAT_W-1:0] in_beat,
     input  wire [                IN_BITS-1:0] in_words,
     input  wire [           `RGL_COUNT_W-1:0] in_count,
+    input  wire                               in_lead_valid,   // small build only
+    input  wire [            `RGL_BEAT_W-1:0] in_lead_beat,
+    input  wire [         `RGL_BEAT_BITS-1:0] in_lead_words,
     input  wire                               in_deliver,
     output wire                               m_rx_valid,
     input  wire                               m_rx_ready,
@@ -66,9 +69,12 @@ module rgl_rx_unpacker #(
   // PARSE
   generate
     if (LANES >= 16) begin : g_flit
-      // beat index unused, always 0
+      // beat index always 0, and no lead beat
       /* verilator lint_off UNUSEDSIGNAL */
       wire [`RGL_BEAT_W-1:0] unused_beat = in_beat;
+      wire [`RGL_BEAT_W+`RGL_BEAT_BITS:0] unused_lead = {
+        in_lead_valid, in_lead_beat, in_lead_words
+      };
       /* verilator lint_on UNUSEDSIGNAL */
 
       rgl_rx_parse u_parse (
@@ -90,22 +96,25 @@ module rgl_rx_unpacker #(
       );
     end else begin : g_beat
       rgl_rx_beat_parse u_parse (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .link_active(link_active),
-          .link_reset (link_reset),
-          .in_valid   (in_valid),
-          .in_beat    (in_beat),
-          .in_words   (in_words),
-          .in_count   (in_count),
-          .in_deliver (in_deliver),
-          .out_valid  (r5_valid),
-          .out_words  (r5_words),
-          .out_skip   (r5_skip),
-          .out_tag    (r5_tag),
-          .out_add    (r5_add),
-          .out_round  (r5_round),
-          .ev_protocol(ev_protocol)
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .link_active  (link_active),
+          .link_reset   (link_reset),
+          .in_valid     (in_valid),
+          .in_beat      (in_beat),
+          .in_words     (in_words),
+          .in_count     (in_count),
+          .in_lead_valid(in_lead_valid),
+          .in_lead_beat (in_lead_beat),
+          .in_lead_words(in_lead_words),
+          .in_deliver   (in_deliver),
+          .out_valid    (r5_valid),
+          .out_words    (r5_words),
+          .out_skip     (r5_skip),
+          .out_tag      (r5_tag),
+          .out_add      (r5_add),
+          .out_round    (r5_round),
+          .ev_protocol  (ev_protocol)
       );
     end
   endgenerate

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/rgl_ram_1rw.v
 rtl/rgl_rx_parse.v
+rtl/rgl_rx_beat_decode.v
 rtl/rgl_rx_beat_parse.v
 rtl/rgl_rx_compact.v
 rtl/rgl_rx_beat_compact.v

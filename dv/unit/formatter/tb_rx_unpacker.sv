@@ -42,6 +42,7 @@ class flit_data;
   bit [`RGL_PAY_BITS-1:0] words;
   bit [5:0] count;
   int class3_beat;  // first beat with a class-3 prefix, or -1
+  bit open_start;  // a packet is open at the flit's word 0
   int body[`RGL_BEATS];  // body words in each beat
   bit [31:0] first[`RGL_BEATS];  // first body word of each beat
   int stored[`RGL_BEATS];  // words each beat leaves in the ring
@@ -49,6 +50,7 @@ class flit_data;
 
   function new();
     class3_beat = -1;
+    open_start  = 0;
     foreach (body[i]) begin
       body[i]   = 0;
       first[i]  = 32'd0;
@@ -69,7 +71,8 @@ class flit_packer;
   int min_len = 8;
   int max_len = 64;
   int long_pct = 0;  // share of packets drawn up to 256 words
-  int lead_pad = 0;  // most padding words at the start of a flit with no packet open
+  int lead_pad = 0;  // most padding words at the start of a flit with no packet open, by 4
+  int zero_pct = 0;  // share of packets whose body words are all zero
 
   function void restart();
     expected.delete();
@@ -85,6 +88,7 @@ class flit_packer;
     if ($urandom_range(99) < long_pct) pkt.max_len = 256;
     if (!pkt.randomize()) $fatal(1, "packet randomize failed");
     if ($urandom_range(99) < class3_pct) pkt.pkt_class = 2'd3;
+    if ($urandom_range(99) < zero_pct) foreach (pkt.body[i]) pkt.body[i] = 32'd0;
     return pkt;
   endfunction
 
@@ -98,7 +102,10 @@ class flit_packer;
     used = 59;
     if ($urandom_range(99) < short_count_pct) used = $urandom_range(59, 1);
     flit.count = 6'(used);
-    lead = (open_words.size() == 0) ? $urandom_range(lead_pad) : 0;
+    flit.open_start = open_words.size() > 0;
+    // Padding ends at a share boundary, a multiple of 4 words even at x1, so
+    // the first prefix after it never is a beat's last word.
+    lead = (open_words.size() == 0) ? 4 * $urandom_range(lead_pad / 4) : 0;
     for (int w = 0; w < used; w++) begin
       beat = w / beat_words;
       if (open_words.size() == 0) begin
@@ -138,6 +145,8 @@ class beat_record;
   int stored;
   bit trail;
   int flit_body;  // body words of the whole flit, on beat 0
+  int lead;  // lead beat of the flit, on beat 0
+  bit open_start;
   bit bypassed;
   bit armed;
   int epoch;
@@ -160,6 +169,9 @@ module tb;
   reg [`RGL_BEAT_W-1:0] in_beat = '0;
   reg [`RGL_COUNT_W-1:0] in_count = '0;
   reg in_deliver = 1'b0;
+  reg in_lead_valid = 1'b0;
+  reg [`RGL_BEAT_W-1:0] in_lead_beat = '0;
+  reg [`RGL_BEAT_BITS-1:0] in_lead_words = '0;
   reg m_rx_ready = 1'b1;
   wire m_rx_valid;
   wire [SEGMENTS*256-1:0] m_rx_data;
@@ -186,6 +198,9 @@ module tb;
       .in_beat       (in_beat),
       .in_words      (in_words),
       .in_count      (in_count),
+      .in_lead_valid (in_lead_valid),
+      .in_lead_beat  (in_lead_beat),
+      .in_lead_words (in_lead_words),
       .in_deliver    (in_deliver),
       .m_rx_valid    (m_rx_valid),
       .m_rx_ready    (m_rx_ready),
@@ -228,6 +243,7 @@ module tb;
   int packets_done = 0;
   int aborts_seen = 0;
   int aborts_expected = 0;
+  longint reset_cycle = -10;  // cycle of the last link reset pulse
   bit strict_rate = 0;
   int rate_flits = 0;
   int rate_checked = 0;
@@ -251,13 +267,14 @@ module tb;
     flit_data flit;
     int beat;
     bit deliver;
+    bit lead_ok;  // an arrival, which may carry a lead beat
   } beat_item;
   beat_item queue[$];
   flit_data last_flit;
   bit deliver_pipe[2];
 
-  function automatic void enqueue(input flit_data flit, input bit deliver);
-    for (int b = 0; b < BEATS; b++) queue.push_back('{flit, b, deliver});
+  function automatic void enqueue(input flit_data flit, input bit deliver, input bit lead_ok = 1);
+    for (int b = 0; b < BEATS; b++) queue.push_back('{flit, b, deliver, lead_ok});
   endfunction
 
   // a flit of the reference stream, if the ring has room for it
@@ -276,27 +293,56 @@ module tb;
     return flit;
   endfunction
 
+  // The lead beat as the FEC finds it: when beat 0's used payload words are
+  // all zero, the first beat with a non-zero used word (0 for none).
+  function automatic int lead_of(input flit_data flit);
+    int used;
+    used = (flit.count > 59) ? 0 : int'(flit.count);
+    if (BEATS == 1) return 0;
+    for (int w = 0; w < used && w < IN_WORDS; w++) if (flit.words[32*w+:32] != 32'd0) return 0;
+    for (int w = IN_WORDS; w < used; w++) if (flit.words[32*w+:32] != 32'd0) return w / IN_WORDS;
+    return 0;
+  endfunction
+
+  int lead_checked[`RGL_BEATS][2];  // by lead beat and packet open at the start
+
   task automatic present_beat(input beat_item item);
     int base;
+    int lead;
+    int shown;  // beat whose words the parse shows in this beat's place, -1 for none
     base = item.beat * IN_WORDS;
     for (int w = 0; w < IN_WORDS; w++) begin
       // link payload words after the payload region are noise the parse must skip
       if (base + w < 59) in_words[32*w+:32] = item.flit.words[32*(base+w)+:32];
       else in_words[32*w+:32] = $urandom();
     end
-    in_beat  = `RGL_BEAT_W'(item.beat);
+    in_beat = `RGL_BEAT_W'(item.beat);
     in_count = item.flit.count;
     in_valid = 1'b1;
+    // the lead comes with beat 0 of an arrival; otherwise its ports carry noise
+    lead = item.lead_ok ? lead_of(item.flit) : 0;
+    in_lead_valid = (item.beat == 0) && (lead > 0);
+    in_lead_beat = `RGL_BEAT_W'(in_lead_valid ? lead : $urandom());
+    for (int w = 0; w < `RGL_BEAT_WORDS; w++)
+      in_lead_words[32*w+:32] = (in_lead_valid && lead * `RGL_BEAT_WORDS + w < 59) ?
+        item.flit.words[32*(lead*`RGL_BEAT_WORDS+w)+:32] : $urandom();
     if (item.beat == 0) deliver_pipe[0] = item.deliver;
+    // With no packet open the lead beat stands in for beat 0, and beats 1 to
+    // the lead show nothing.
+    shown = item.beat;
+    if (lead > 0 && !item.flit.open_start) shown = (item.beat == 0) ? lead : -1;
+    if (lead > 0 && !item.flit.open_start && item.beat > lead) shown = item.beat;
     if (item.deliver) begin
       beat_record rec;
       rec = new();
       rec.r2_cycle = cycle;
       rec.beat = item.beat;
-      rec.body_words = item.flit.body[item.beat];
-      rec.first_body = item.flit.first[item.beat];
-      rec.stored = item.flit.stored[item.beat];
-      rec.trail = item.flit.trail[item.beat];
+      rec.lead = (item.beat == 0) ? lead : 0;
+      rec.open_start = item.flit.open_start;
+      rec.body_words = (shown < 0) ? 0 : item.flit.body[shown];
+      rec.first_body = (shown < 0) ? 0 : item.flit.first[shown];
+      rec.stored = (shown < 0) ? 0 : item.flit.stored[shown];
+      rec.trail = (shown < 0) ? 0 : item.flit.trail[shown];
       rec.flit_body = 0;
       foreach (item.flit.body[b]) rec.flit_body += item.flit.body[b];
       rec.has_class3 = item.beat == item.flit.class3_beat;
@@ -359,7 +405,7 @@ module tb;
     foreach (run[i]) enqueue(run[i], 0);
     idle_until_empty();
     repeat ($urandom_range(3)) drive_cycle(0, 0);
-    foreach (run[i]) enqueue(run[i], 1);
+    foreach (run[i]) enqueue(run[i], 1, 0);
     held_flits += run.size();
     idle_until_empty();
   endtask
@@ -464,6 +510,7 @@ module tb;
         if (cycle == rec.r2_cycle + 4 && rec.armed) begin
           checked_latency++;
           if (rec.beat == 0) checked_flits++;
+          if (rec.beat == 0 && rec.lead > 0) lead_checked[rec.lead][rec.open_start]++;
           if (strict_rate && rec.beat == 0) rate_checked++;
           if (!m_rx_valid || !m_rx_seg_valid[0] || m_rx_data[31:0] !== rec.first_body)
             fail($sformatf(
@@ -473,8 +520,11 @@ module tb;
                  ));
         end
         if (cycle == rec.r2_cycle + 4 && rec.beat == 0 && rec.bypassed && rec.body_words == 0 &&
-            rec.flit_body > 0)
+            rec.flit_body > 0) begin
           late_first++;
+          $display("late flit from cycle %0d: lead %0d open %0d flit body %0d", rec.r2_cycle,
+                   rec.lead, rec.open_start, rec.flit_body);
+        end
       end
       while (beats.size() > 0 && cycle > beats[0].r2_cycle + 5) void'(beats.pop_front());
     end
@@ -518,6 +568,10 @@ module tb;
           offset = m_rx_offset[3*s+:3];
           if (m_rx_abort[s]) begin
             if (!mon_open) fail("abort with no open packet");
+            // m_rx is free in the cycle after the pulse, so the abort shows two cycles after it
+            if (cycle != reset_cycle + 2)
+              fail($sformatf(
+                   "abort segment %0d cycles after the link reset, not 2", cycle - reset_cycle));
             end_packet(1);
             mon_open = 0;
             aborts_seen++;
@@ -583,6 +637,7 @@ module tb;
 
   task automatic link_down_up();
     @(negedge clk);
+    reset_cycle = cycle;
     m_rx_ready = 1'b1;
     in_valid = 1'b0;
     in_deliver = 1'b0;
@@ -749,13 +804,17 @@ module tb;
     packer.max_len = 24;
     packer.long_pct = 0;
     packer.pad_pct = 0;
-    packer.lead_pad = 40;
+    packer.lead_pad = 56;
+    packer.zero_pct = 30;
+    packer.long_pct = 20;
     ready_pct = 100;
-    for (int n = 0; n < 300; n++) begin
+    for (int n = 0; n < 1500; n++) begin
       send_at_rate();
       repeat ($urandom_range(2) * FLIT_CYCLES) drive_cycle(0, 0);
     end
     packer.lead_pad = 0;
+    packer.zero_pct = 0;
+    packer.long_pct = 0;
     drain();
 
     // exact latency again after backpressure
@@ -797,14 +856,20 @@ module tb;
         packets_done, checked_latency, checked_flits, aborts_seen, got_protocol);
     $display("held %0d, duplicates %0d, flits cut by a link reset %0d", held_flits,
              duplicate_flits, cut_flits);
-    // Known issue of the small build, listed and not failed: such a flit's
-    // first body word leaves in R6 + b for the first beat b that holds one.
     if (late_first > 0)
+      fail($sformatf(
+           "%0d flits delivered on arrival had no body word in beat 0 and left after R6", late_first
+           ));
+    if (BEATS > 1) begin
       $display(
-          "KNOWN ISSUE: %0d flits delivered on arrival had no body word in beat 0 and %s",
-          late_first,
-          "their first body word left after R6"
-      );
+          "lead beats checked in R6, no packet open / packet open: k=1 %0d/%0d k=2 %0d/%0d k=3 %0d/%0d",
+          lead_checked[1][0], lead_checked[1][1], lead_checked[2][0], lead_checked[2][1],
+          lead_checked[3][0], lead_checked[3][1]);
+      for (int k = 1; k < BEATS; k++)
+      for (int o = 0; o < 2; o++)
+      if (lead_checked[k][o] == 0)
+        fail($sformatf("no flit with lead beat %0d and open packet %0d was checked in R6", k, o));
+    end
     if (errors == 0) begin
       $display("PASS");
       $display("1 passed, 0 failed");
