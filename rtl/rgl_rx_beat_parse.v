@@ -19,7 +19,7 @@ module rgl_rx_beat_parse (
     output reg  [   `RGL_BEAT_BITS-1:0] out_words,
     output reg  [  `RGL_BEAT_WORDS-1:0] out_skip,
     output reg  [2*`RGL_BEAT_WORDS-1:0] out_tag,
-    output reg  [  `RGL_BEAT_WORDS-1:0] out_add,        // takes a client slot, delivered beat
+    output reg  [  `RGL_BEAT_WORDS-1:0] out_add,        // takes a client slot
     output reg  [  `RGL_BEAT_WORDS-1:0] out_round,      // rounds up to a segment
     output reg                          ev_protocol     // one per flit
 );
@@ -390,11 +390,13 @@ module rgl_rx_beat_parse (
   end
 
   // R5 REGISTERS
+  // The formatter takes no word of a beat without out_valid, so only the
+  // valid bit waits for the late deliver decision.
   always @(posedge clk) begin
     out_words <= r4_shown_words;
     out_skip  <= r4_skip;
     out_tag   <= r4_tag;
-    out_add   <= r4_deliver ? r4_add : {WORDS{1'b0}};
+    out_add   <= r4_add;
     out_round <= r4_round;
   end
 

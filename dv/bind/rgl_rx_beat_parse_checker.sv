@@ -11,8 +11,7 @@ module rgl_rx_beat_parse_checker (
     input wire [`RGL_BEAT_W-1:0] in_beat,
     input wire [            8:0] carry,
     input wire [           16:0] carry_hot,
-    input wire                   out_valid,
-    input wire [           15:0] out_add
+    input wire                   out_valid
 );
 
   wire live = link_active && !link_reset;
@@ -34,10 +33,6 @@ module rgl_rx_beat_parse_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       carry_hot == ((carry <= 9'd16) ? (17'd1 << carry) : 17'd0));
 
-  // a beat that is not delivered shows no word
-  a_add_delivered :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_valid |-> out_add == '0);
-
   // nothing is shown while the link is down
   a_quiet_down :
   assert property (@(posedge clk) disable iff (!rst_n) !link_active |=> !out_valid);
@@ -53,6 +48,5 @@ bind rgl_rx_beat_parse rgl_rx_beat_parse_checker u_checker (
     .in_beat    (in_beat),
     .carry      (carry_reg),
     .carry_hot  (carry_hot_reg),
-    .out_valid  (out_valid),
-    .out_add    (out_add)
+    .out_valid  (out_valid)
 );
