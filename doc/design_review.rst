@@ -5,7 +5,9 @@ We had the plan reviewed twice before design work, each time by reviewers who
 had only the requirements and the plan. They worked concrete cases through it
 and reported only faults they could show. The first review found twelve
 faults (F1 to F12) and the second six more (S1 to S6). Every fix below is part
-of the design. A test marked planned is not written yet.
+of the design. Two later changes of the architecture, the small build's beat
+datapath and the large build's registered ring read path, were reviewed the
+same way before their RTL (sections below).
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +30,8 @@ of the design. A test marked planned is not written yet.
        are freed. A flit read for a selective resend moves to a two-entry side
        store and frees its row. The window counts rows in use and keeps the
        span below 512.
-     - goodput (large build), which measures 0.85 to 0.96 and is a known
-       issue; the small build is planned
+     - goodput (large build, 0.9985 and 0.9993 of the error-free figure);
+       small-goodput on the small build
    * - F2
      - A one-bit error in the length field of a prefix is corrected and the
        flit passes the CRC, but the prefix parse had already used the
@@ -47,8 +49,8 @@ of the design. A test marked planned is not written yet.
      - Two earlier stages compute the exit carry and prefix mask for all 60
        entry offsets by pointer doubling. The loop stage only selects them by
        the registered carry.
-     - planned, synthesis of the full large build with the carry-select path
-       reported
+     - ``make synth`` on the large build, the parse's paths in the per-unit
+       slack table
    * - F4
      - With eight starts per beat and a dedicated-then-shared choice per
        packet, the credit test from the input pins to ``s_tx_ready`` takes
@@ -77,15 +79,16 @@ of the design. A test marked planned is not written yet.
        flit - 1) + 6 from the first beat, because the CRC sits in the last
        beat.
        The interface specification states this reading of the requirement.
-     - latency (large build at x16), other widths planned
+     - latency and l0p_latency (large build at every width), and their
+       small-build runs (small-latency, small-l0p_latency)
    * - F7
      - With one staging line the receive ring's write wins every bank clash.
        A 10-line backlog after a short drop of ``m_rx_ready`` stayed above 8
        lines for 20,000 saturated cycles, so exact latency never returned.
      - moderate
      - Two staging lines. A read wins a clash and the write waits a cycle.
-     - planned, a ready pulse under saturation, then exact latency again
-       within a bounded number of cycles
+     - ring_drain_arrival, rx_rate_after_stall, and the formatter unit
+       test's deep drain at full arrival rate
    * - F8
      - B decodes none of A's announcements of switch index X (a lane drop, or
        A's message slot taken by naks). A switches and B does not, every flit
@@ -118,8 +121,8 @@ of the design. A test marked planned is not written yet.
        the first beat after ``phy_ready`` rises, and each receiver restarts
        beat phase and flit index on its first valid beat. Sequence, replay,
        hold and credit state are kept.
-     - retrain_beats_lost and lane_drop_retrain at x16; other widths are
-       planned
+     - retrain_beats_lost and lane_drop_retrain at x16, link_loss_mid_flit
+       at x8, x4 and x2, bad_limit_retrain
    * - F11
      - Flit 100 and its selective resend are lost while the receiver holds
        101 to 355. A go-back-N from 100 then delivers 100, and the held 101
@@ -140,7 +143,8 @@ of the design. A test marked planned is not written yet.
      - serious
      - The last valid segment of a beat may stop partway through a packet
        with an empty count, and the next beat resumes at segment 0.
-     - latency checks every flit, and the idle-client case is planned
+     - latency checks every flit, and review_mid_packet_pause covers a
+       client that idles inside a packet
    * - S1
      - Flit g is missing and the receiver holds the run behind it. Flit
        g + 256 (one hold-buffer size later) maps to g's slot and is held
@@ -162,7 +166,7 @@ of the design. A test marked planned is not written yet.
      - A block leaving reset requests retraining and enters init only after
        ``phy_ready`` has fallen and risen, so both ends restart framing.
      - reset_a_mid_traffic, reset_b_mid_traffic, review_reset_idle, and the
-       two-end control test reset_one_end; the small build is not yet tested
+       two-end control test reset_one_end, and their small-build runs
    * - S3
      - The client pauses inside a packet. The flit is sent with the rest of
        its region as zero padding, but inside a packet a zero word is a body
@@ -240,3 +244,134 @@ the design work.
        nak.
      - goodput, the protocol model's data and commit-distance checks
        (``make model``), the sequencer checker's commit assertions
+
+Review of the small build's beat datapath
+-----------------------------------------
+
+The small build moves each flit as four 64-byte beats instead of carrying it
+through the large build's 256-byte datapath. The plan for that change was
+reviewed before its RTL by a reviewer who had only the requirements, the
+plan and the interface specification. Every finding was accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 9 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - B1
+     - On an idle link at x4 a packet accepted one cycle into a slot is
+       placed in share 1 after a share of padding. With beats walked in
+       order, its first body word reaches ``m_rx`` in R7, and in R9 for
+       share 3, against R6.
+     - serious
+     - The beat FEC corrects all four beats by R2, and for an arrival whose
+       beat 0 is all zero the sequencer also gives the first beat that holds
+       a used word (the lead beat) in R2. With no packet open the skipped
+       beats are padding, and the unpacker walks the lead beat first. With a
+       packet open it ignores the lead.
+     - formatter unit test (lead beats 1 to 3, with and without a packet
+       open), small-latency, small-clean_traffic
+   * - B2
+     - Beat 3 enters the protect stage in T2 of the link-payload share at x4
+       and x2, but the link payload is chosen in T3. Choosing it a cycle
+       earlier puts the link-init message into the flit whose link-payload
+       share cycle is R4 - 1.
+     - serious
+     - At x4 and x2 every beat enters the protect stage in T3 of the share
+       that completes it. x1 keeps T2.
+     - small-regs_init_epoch, small-clean_traffic, packer and replay unit
+       tests at four lanes
+   * - B3
+     - At x4 a resend slot after a new-data slot reads beat 0 of its row in
+       the cycle the new flit writes beat 3, on one single-port array.
+     - serious
+     - The timing of B2 moves the resend's reads to T2 of its own shares,
+       after the last write of the slot before.
+     - replay unit test at four lanes (seq_replay-small-*),
+       small-replay_uncorrectable
+   * - B4
+     - Flit 10 is bad, 11 is held, and the resend of 10 is written to its
+       slot. The next window releases 10 and reads its beat 3 before it is
+       written.
+     - serious
+     - The hold buffer is banked by beat parity. Beat *b* of a held flit is
+       written in R4 + b, one cycle before any release can read it.
+     - formal-hold_beat_buffer, seq_replay-small-*, small-double_loss_gbn
+   * - B5
+     - Three holds of one sequence parity in a row during a release run fill
+       the single delay register, and a held flit that was already
+       acknowledged is lost.
+     - serious
+     - Banks by beat parity with writes an odd number of cycles from the
+       release reads, so a read and a write never meet, and no delay register
+   * - B6
+     - At x1, shares taken from the packer's beat register before the beat
+       is protected send link-payload bytes 236 to 239 as zero.
+     - serious
+     - Every share comes from the protected beat, which always exists one
+       cycle before the share is registered.
+     - small-l0p_latency, small-l0p_widths_a
+   * - B7
+     - After an L0p change the striper applies the new width to the last
+       three shares of the old flit, because it delays the width by 2 cycles
+       where the small build needs 5.
+     - moderate
+     - The width and share index travel with each share to the output stage.
+     - small-l0p_widths_a, small-l0p_idle_slots
+   * - B8
+     - A link reset in the middle of a delivered flit's four-cycle walk lets
+       the later beats be walked from a cleared carry, which can make a
+       phantom packet.
+     - minor
+     - Beats whose walk has not finished at the pulse are dropped with no
+       output and no event. The abort segment leaves two cycles after the
+       pulse.
+     - formatter unit test (link reset between beats)
+
+Review of the receive ring's registered read path
+-------------------------------------------------
+
+The large build missed the clock in the loop from the ring's read window
+through the formatter's take back into the next window. The new read path
+registers that loop. Its description was reviewed before its RTL in the same
+way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 9 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - G1
+     - Full-rate traffic of 8-word packets and one cycle of ``m_rx_ready``
+       low. A word reaches the window three cycles after arrival, so each
+       take covers one flit, the ring never empties, and every later flit
+       leaves in R9 instead of R6.
+     - serious
+     - A take may cover words beyond the window (the two write stages and
+       the arrival of the same cycle, in age order, up to one beat), so the
+       lag is won back and the bypass returns. The specification's latency
+       rule is unchanged.
+     - ring_drain_arrival, rx_rate_after_stall, formatter unit test
+   * - G2
+     - Draining a deep ring while flits arrive at full rate. A completed
+       line waits behind a bank read, and the next placement needs a third
+       staging line, so stored words are overwritten.
+     - serious
+     - Line writes win the bank over reads, and a read that loses is issued
+       again in the next cycle.
+     - formatter unit test (deep drain at full arrival rate),
+       credits_stalled_consumer
+   * - G3
+     - The empty flag's rule does not look at the second write stage, so a
+       flit there is overtaken by the next arrival on the bypass.
+     - moderate
+     - The rule counts every word in either write stage.
+     - ring_drain_arrival, formatter unit test
