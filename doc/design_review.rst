@@ -308,6 +308,7 @@ plan and the interface specification. Every finding was accepted.
      - serious
      - Banks by beat parity with writes an odd number of cycles from the
        release reads, so a read and a write never meet, and no delay register
+     - formal-hold_beat_buffer, seq_replay-small-*
    * - B6
      - At x1, shares taken from the packer's beat register before the beat
        is protected send link-payload bytes 236 to 239 as zero.
