@@ -291,7 +291,7 @@ plan and the interface specification. Every finding was accepted.
      - serious
      - The timing of B2 moves the resend's reads to T2 of its own shares,
        after the last write of the slot before.
-     - replay unit test at four lanes (seq_replay-small-*),
+     - replay unit test at four lanes (``seq_replay-small-*``),
        small-replay_uncorrectable
    * - B4
      - Flit 10 is bad, 11 is held, and the resend of 10 is written to its
@@ -300,7 +300,7 @@ plan and the interface specification. Every finding was accepted.
      - serious
      - The hold buffer is banked by beat parity. Beat *b* of a held flit is
        written in R4 + b, one cycle before any release can read it.
-     - formal-hold_beat_buffer, seq_replay-small-*, small-double_loss_gbn
+     - formal-hold_beat_buffer, ``seq_replay-small-*``, small-double_loss_gbn
    * - B5
      - Three holds of one sequence parity in a row during a release run fill
        the single delay register, and a held flit that was already
@@ -308,7 +308,7 @@ plan and the interface specification. Every finding was accepted.
      - serious
      - Banks by beat parity with writes an odd number of cycles from the
        release reads, so a read and a write never meet, and no delay register
-     - formal-hold_beat_buffer, seq_replay-small-*
+     - formal-hold_beat_buffer, ``seq_replay-small-*``
    * - B6
      - At x1, shares taken from the packer's beat register before the beat
        is protected send link-payload bytes 236 to 239 as zero.
