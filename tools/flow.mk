@@ -16,18 +16,24 @@ MACRO_PORTS = $(ASAP7)/verilog/fakeram7_256x256.sv $(ASAP7)/verilog/fakeram7_64x
 # CHECK REPORTING
 # $(call check,NAME,COMMAND) prints PASS NAME or FAIL NAME, or KNOWN NAME for
 # a failure listed in KNOWN_FAIL, and sets st=1 on FAIL. The output goes to
-# $(LOG_DIR)/NAME.log, whose own result lines are shown indented.
+# $(LOG_DIR)/NAME.log, whose own result lines are shown indented. With
+# CHECK_STOP=1 the first FAIL ends the list of checks it stands in; the
+# mutant runs use this, as one failed test settles a mutant.
 check = mkdir -p $(LOG_DIR); \
   if ( $(2) ) >$(LOG_DIR)/$(1).log 2>&1; then r=PASS; \
   elif [ -n "$(filter $(1),$(KNOWN_FAIL))" ]; then r=KNOWN; \
   else r=FAIL; st=1; fi; \
   echo "$$r $(1)"; grep -E '^(PASS|FAIL|KNOWN) ' $(LOG_DIR)/$(1).log | sed 's/^/  /'; \
-  [ $$r = PASS ] || { echo "  log $(LOG_DIR)/$(1).log:"; tail -n 5 $(LOG_DIR)/$(1).log | sed 's/^/    /'; };
+  [ $$r = PASS ] || { echo "  log $(LOG_DIR)/$(1).log:"; tail -n 5 $(LOG_DIR)/$(1).log | sed 's/^/    /'; }; \
+  [ "$(CHECK_STOP)" != 1 ] || [ $$r != FAIL ] || exit 1;
 
 # SIMULATOR
 SIM = poppy
 SIM_FLAGS ?=
-SIM_TIMEOUT ?= 300
+# A hang is caught by the testbench's cycle watchdog; this wall-clock limit
+# only ends a run that stalls the simulator, and it is wide because a loaded
+# machine stretched the longest test past 300 s.
+SIM_TIMEOUT ?= 1200
 SIM_STATUS_DIR ?= $(BUILD_DIR)/sim
 
 # $(call sim_random_start,SEED,MODULE): every register of MODULE starts at a
