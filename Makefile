@@ -31,7 +31,9 @@ TOP_SEED ?= 1
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
 # coverage-points: cover points that no test reaches yet (README, known issues).
-KNOWN_FAIL ?= coverage-points
+# small-NAME: the small build does not run end to end yet (README, known
+# issues); each leaves this list once it passes.
+KNOWN_FAIL ?= coverage-points $(addprefix small-,$(TOP_TESTS))
 export KNOWN_FAIL
 
 # MUTANTS
@@ -71,12 +73,24 @@ lint:
 	exit $$st
 
 # The checks run side by side, TEST_JOBS at a time, and report in list order.
+# Every top-level test runs on the large build (top-NAME) and on the small
+# build (small-NAME). They start longest first, so that no long check is left
+# to run alone at the end: TEST_FIRST holds the checks that took 40 s of CPU
+# time or more in make test, longest first, and the rest follow in list order.
 TEST_JOBS ?= $(shell nproc)
-TEST_CHECKS = $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+TEST_CHECKS = $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS)) $(addprefix small-,$(TOP_TESTS))
+TEST_FIRST_UNITS = ctrl formatter
+TEST_FIRST_TOP = goodput replay_uncorrectable ber_default replay_limit_retrain lane_drop_retrain \
+  error_mix review_flag_wait lp_carrier_loss review_np_deadlock clean_traffic \
+  review_mid_packet_pause retrain_beats_lost review_np_store_at_pool fec_correctable \
+  mid_flit_resend rx_rate review_hold_distance review_init_in_flight
+TEST_FIRST = $(foreach c,$(addprefix unit-,$(TEST_FIRST_UNITS)) \
+  $(foreach t,$(TEST_FIRST_TOP),top-$(t) small-$(t)),$(filter $(c),$(TEST_CHECKS)))
+TEST_ORDER = $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TEST_CHECKS))
 test:
 	@st=0; mkdir -p $(LOG_DIR); rm -f $(TEST_CHECKS:%=$(LOG_DIR)/%.out); \
 	$(if $(UNIT_TESTS),,echo "FAIL unit-tests"; echo "  no folder in dv/unit"; st=1;) \
-	printf '%s\n' $(TEST_CHECKS) | xargs -P $(TEST_JOBS) -I{} \
+	printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -I{} \
 	  sh -c '$(MAKE) --no-print-directory {} >$(LOG_DIR)/{}.out 2>&1'; \
 	for c in $(TEST_CHECKS); do \
 	  if [ -s $(LOG_DIR)/$$c.out ]; then cat $(LOG_DIR)/$$c.out; else echo "FAIL $$c"; echo "  no result"; st=1; fi; \
@@ -94,8 +108,7 @@ usim-%:
 top-%:
 	@st=0; $(call check,top-$*,$(call top_test,$*,$(TOP_SEED))) exit $$st
 
-# a top-level test on the small build (not in make test: the small build does
-# not run end to end yet)
+# a top-level test on the small build
 small-%:
 	@st=0; $(call check,small-$*,$(call top_test_small,$*,$(TOP_SEED))) exit $$st
 
