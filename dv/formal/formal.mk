@@ -5,7 +5,9 @@
 # passes: a failed, undecided or timed-out proof is FAIL.
 FORMAL_PROOFS = $(sort $(basename $(notdir $(wildcard $(ROOT)/dv/formal/*.sby))))
 FORMAL_DIR = $(BUILD_DIR)/formal
-FORMAL_TIMEOUT ?= 270
+# a wall-clock limit, wide because CI runs the proofs beside the tests and a
+# loaded machine stretched two of them past 270 s
+FORMAL_TIMEOUT ?= 1200
 formal_cmd = cd $(ROOT) && rm -rf $(FORMAL_DIR)/$(1) && \
   timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$(1) dv/formal/$(1).sby; \
   rc=$$?; [ $$rc -ne 124 ] || echo "wall-clock timeout after $(FORMAL_TIMEOUT) s"; \
