@@ -80,10 +80,14 @@ lint:
 TEST_JOBS ?= $(shell nproc)
 TEST_CHECKS = $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS)) $(addprefix small-,$(TOP_TESTS))
 TEST_FIRST_UNITS = ctrl formatter
-TEST_FIRST_TOP = goodput replay_uncorrectable ber_default replay_limit_retrain lane_drop_retrain \
-  error_mix review_flag_wait lp_carrier_loss review_np_deadlock clean_traffic \
-  review_mid_packet_pause retrain_beats_lost review_np_store_at_pool fec_correctable \
-  mid_flit_resend rx_rate review_hold_distance review_init_in_flight
+TEST_FIRST_TOP = goodput replay_uncorrectable regs_counters ber_default replay_limit_retrain \
+  l0p_corrupt lane_drop_retrain error_mix review_flag_wait cover_sel_queue_full lp_carrier_loss \
+  credits_update_loss review_np_deadlock clean_traffic l0p_timeouts regs_retrain l0p_latency \
+  credits_stalled_consumer l0p_retrain_mid l0p_index_wrap credits_np_exhausted \
+  review_mid_packet_pause retrain_beats_lost review_np_store_at_pool l0p_widths_b l0p_idle_slots \
+  l0p_widths_a fec_correctable mid_flit_resend rx_rate review_hold_distance cover_flag_wait_drop \
+  review_init_in_flight double_loss_gbn l0p_during_replay nak_resend_in_flight l0p_crossing \
+  reset_b_mid_traffic regs_map wrap_in_gbn cover_init_link_lost
 TEST_FIRST = $(foreach c,$(addprefix unit-,$(TEST_FIRST_UNITS)) \
   $(foreach t,$(TEST_FIRST_TOP),top-$(t) small-$(t)),$(filter $(c),$(TEST_CHECKS)))
 TEST_ORDER = $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TEST_CHECKS))
