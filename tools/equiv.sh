@@ -56,17 +56,26 @@ path_of() {
 }
 jobs=${EQUIV_JOBS:-$kept $top}
 
-# run NAME DIR: eqcheck on the job, one result line
+# cells MODULE: the cell instances of one module of the netlist
+cells() {
+  awk -v m="$1" '
+    $1 == "module" { name = $2; sub(/\(.*/, "", name); inside = name == m; next }
+    inside && /^  [^ ]+ [^ ]+ \($/ { count++ }
+    END { print count + 0 }
+  ' "$net"
+}
+
+# run NAME DIR SIZE: eqcheck on the job, one result line
 failed=0 judged=0
 run() {
-  local name=$1 dir=$2 start=$SECONDS rc
+  local name=$1 dir=$2 size=$3 start=$SECONDS rc
   judged=$((judged + 1))
   (cd "$dir" && eqcheck --config job.yaml) >"$dir/eqcheck.log" 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then
-    echo "PASS $name ($((SECONDS - start)) s)"
+    echo "PASS $name ($((SECONDS - start)) s, $size cells)"
   else
-    echo "FAIL $name (exit $rc after $((SECONDS - start)) s, $dir/eqcheck.log)"
+    echo "FAIL $name (exit $rc after $((SECONDS - start)) s, $size cells, $dir/eqcheck.log)"
     grep -i 'verdict' "$dir/eqcheck.log" | tail -n 1 | cut -c1-300 | sed 's/^/  /'
     failed=1
   fi
@@ -133,7 +142,7 @@ for module in $top $kept; do
     echo "threads: $threads"
     echo "budget_wall_s: $budget"
   } >"$dir/job.yaml"
-  run "$name" "$dir"
+  run "$name" "$dir" "$(cells "$module")"
 done
 
 # Every job asked for has a result.
