@@ -142,6 +142,9 @@ module rgl_link #(
   // RX FEC
   wire [RX_WORDS_BITS-1:0] fe_flit_words;        // R2, corrected, beat b in R2+b
   wire [`RGL_BEAT_W-1:0] fe_flit_beat;
+  wire                   fe_lead_valid;          // R2, small build
+  wire [`RGL_BEAT_W-1:0] fe_lead_beat;
+  wire [`RGL_BEAT_BITS-1:0] fe_lead_words;
   wire [`RGL_COUNT_W-1:0] fe_flit_count;
   wire                   fe_flit_valid;
   wire                   fe_lp_valid;            // R4, a flit was checked
@@ -156,6 +159,14 @@ module rgl_link #(
   wire [`RGL_BEAT_W-1:0] sq_upk_beat;
   wire [`RGL_COUNT_W-1:0] sq_upk_count;
   wire                   sq_upk_deliver;         // R4, for the flit given at R2
+  wire                   sq_upk_lead_valid;      // R2, small build
+  wire [`RGL_BEAT_W-1:0] sq_upk_lead_beat;
+  wire [`RGL_BEAT_BITS-1:0] sq_upk_lead_words;
+  // not read until the unpacker takes the lead beat
+  // verilator lint_off UNUSEDSIGNAL
+  wire                   unused_upk_lead = sq_upk_lead_valid | (|sq_upk_lead_beat) |
+      (|sq_upk_lead_words);
+  // verilator lint_on UNUSEDSIGNAL
   wire [`RGL_SEQ_W-1:0]  sq_ack;
   wire                   sq_msg_valid;
   wire [`RGL_MSG_W-1:0]  sq_msg;
@@ -410,6 +421,9 @@ module rgl_link #(
       .flit_words       (fe_flit_words),
       .flit_beat        (fe_flit_beat),
       .flit_count       (fe_flit_count),
+      .lead_valid       (fe_lead_valid),
+      .lead_beat        (fe_lead_beat),
+      .lead_words       (fe_lead_words),
       .flit_valid       (fe_flit_valid),
       .lp_valid         (fe_lp_valid),
       .good             (fe_good),
@@ -435,11 +449,17 @@ module rgl_link #(
       .fe_lp_valid      (fe_lp_valid),
       .fe_good          (fe_good),
       .fe_lp            (fe_lp),
+      .fe_lead_valid    (fe_lead_valid),
+      .fe_lead_beat     (fe_lead_beat),
+      .fe_lead_words    (fe_lead_words),
       .upk_valid        (sq_upk_valid),
       .upk_words        (sq_upk_words),
       .upk_beat         (sq_upk_beat),
       .upk_count        (sq_upk_count),
       .upk_deliver      (sq_upk_deliver),
+      .upk_lead_valid   (sq_upk_lead_valid),
+      .upk_lead_beat    (sq_upk_lead_beat),
+      .upk_lead_words   (sq_upk_lead_words),
       .ack_seq          (sq_ack),
       .msg_valid        (sq_msg_valid),
       .msg              (sq_msg),

@@ -19,6 +19,11 @@ module rgl_rx_beat_fec #(
     output wire [                     1:0] m_beat_index,
     output wire [        `RGL_COUNT_W-1:0] flit_count,    // R2, with beat 0
 
+    // LEAD BEAT, R2: the first beat with a payload word that is not zero, when beat 0 has none
+    output wire                            m_lead_valid,
+    output wire [                     1:0] m_lead_index,
+    output wire [LANES*`RGL_LANE_BITS-1:0] m_lead_data,
+
     // CHECK RESULT, R4
     output wire                 lp_valid,
     output wire                 good,
@@ -122,16 +127,19 @@ module rgl_rx_beat_fec #(
   wire flit_end = s_beat_valid & last;  // R1
 
   // BEAT STORE
-  // Beat b is kept until its correction cycle R1+b. At one beat per cycle the next flit's
-  // beat b arrives in R2+b, just after.
+  // Beat b is kept as received until R1, when every beat is corrected and written back, and
+  // then corrected until it leaves in R2+b. At one beat per cycle the next flit's beat b
+  // arrives in R2+b, just after.
   wire [BEATS*BEAT_BITS-1:0] stored;
+  wire [BEATS*BEAT_BITS-1:0] fixed;  // R1
 
   genvar gb;
   generate
     for (gb = 0; gb < BEATS; gb = gb + 1) begin : g_store
       reg [BEAT_BITS-1:0] beat_reg;
       always @(posedge clk) begin
-        if (s_beat_valid && s_beat_index == gb) beat_reg <= s_beat_data;
+        if (flit_end) beat_reg <= fixed[BEAT_BITS*gb+:BEAT_BITS];
+        else if (s_beat_valid && s_beat_index == gb) beat_reg <= s_beat_data;
       end
       assign stored[BEAT_BITS*gb+:BEAT_BITS] = beat_reg;
     end
@@ -240,9 +248,99 @@ module rgl_rx_beat_fec #(
     end
   end
 
-  // CORRECTION SCHEDULE
-  // Beat 0 is corrected in R1 from the syndromes as they complete, beats 1 and on in the
-  // following cycles from the R2 registers.
+  // CORRECTION, R1
+  // One bank of compares per beat corrects all four beats in R1, beats 0 to 2 from their
+  // registers and beat 3 as it comes, from the syndromes as they complete. For class r of
+  // beat b the bank takes alpha^D S0, S1 and S0 of its interleave, D the degree of the class's
+  // last byte in the beat.
+  generate
+    for (gb = 0; gb < BEATS; gb = gb + 1) begin : g_correct
+      wire [23:0] scaled;
+      wire [23:0] syndrome1;
+      wire [23:0] value;
+      for (r = 0; r < CLASSES; r = r + 1) begin : g_class
+        localparam J = interleave_of(gb, r);
+        localparam [63:0] SCALE = gf_const_matrix(gf_alpha_pow(last_degree(gb, r)));
+        assign scaled[8*r+7:8*r] = gf_apply(SCALE, s0_final[8*J+7:8*J]);
+        assign syndrome1[8*r+7:8*r] = s1_final[8*J+7:8*J];
+        assign value[8*r+7:8*r] = s0_final[8*J+7:8*J];
+      end
+
+      rgl_rs_beat_correct #(
+          .CHUNK(BEAT_BYTES),
+          .FIRST(0),
+          .BYTES(BEAT_BYTES)
+      ) u_correct (
+          .data     (gb == BEATS - 1 ? s_beat_data : stored[BEAT_BITS*gb+:BEAT_BITS]),
+          .scaled   (scaled),
+          .syndrome1(syndrome1),
+          .value    (value),
+          .fixed    (fixed[BEAT_BITS*gb+:BEAT_BITS])
+      );
+    end
+  endgenerate
+
+  // The link payload is corrected by compares of its own, for the used-word count in R2.
+  wire [23:0] lp_scaled;
+  wire [23:0] lp_syndrome1;
+  wire [23:0] lp_value;
+
+  generate
+    for (r = 0; r < CLASSES; r = r + 1) begin : g_lp_class
+      localparam JL = interleave_of(BEATS - 1, r);
+      localparam [63:0] SCALEL = gf_const_matrix(gf_alpha_pow(last_degree(BEATS - 1, r)));
+      assign lp_scaled[8*r+7:8*r] = gf_apply(SCALEL, s0_final[8*JL+7:8*JL]);
+      assign lp_syndrome1[8*r+7:8*r] = s1_final[8*JL+7:8*JL];
+      assign lp_value[8*r+7:8*r] = s0_final[8*JL+7:8*JL];
+    end
+  endgenerate
+
+  rgl_rs_beat_correct #(
+      .CHUNK(BEAT_BYTES),
+      .FIRST(LP_OFFSET),
+      .BYTES(LP_BYTES)
+  ) u_correct_lp (
+      .data     (s_beat_data[8*LP_OFFSET+:`RGL_LP_W]),
+      .scaled   (lp_scaled),
+      .syndrome1(lp_syndrome1),
+      .value    (lp_value),
+      .fixed    (lp_fixed)
+  );
+
+  // LEAD BEAT, R1
+  // Words past the used-word count are zero, so only the payload words are tested, not the
+  // link payload, CRC and parity of beat 3.
+  localparam LAST_PAY_BITS = 32 * `RGL_PAY_WORDS - 8 * LAST_BASE;
+
+  wire [BEATS-1:0] payload_set;
+  generate
+    for (gb = 0; gb < BEATS; gb = gb + 1) begin : g_zero
+      localparam PAY_BITS = (gb == BEATS - 1) ? LAST_PAY_BITS : BEAT_BITS;
+      assign payload_set[gb] = |fixed[BEAT_BITS*gb+:PAY_BITS];
+    end
+  endgenerate
+
+  wire lead = ~payload_set[0] & |payload_set[BEATS-1:1];
+  wire [1:0] lead_index = payload_set[1] ? 2'd1 : (payload_set[2] ? 2'd2 : 2'd3);
+
+  reg lead_valid_reg;
+  reg [1:0] lead_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) lead_valid_reg <= 1'b0;
+    else lead_valid_reg <= flit_end & lead;
+  end
+
+  always @(posedge clk) begin
+    if (flit_end) lead_index_reg <= lead_index;
+  end
+
+  assign m_lead_valid = lead_valid_reg;
+  assign m_lead_index = lead_index_reg;
+  assign m_lead_data  = stored[BEAT_BITS*lead_index_reg+:BEAT_BITS];
+
+  // IN-ORDER BEATS, R2 TO R5
+  // Beat 0 is registered from its correction in R1, the later beats from the corrected store.
   reg run_reg;
   reg [1:0] run_beat_reg;
 
@@ -259,85 +357,13 @@ module rgl_rx_beat_fec #(
     end
   end
 
-  // CORRECTION INPUTS
-  // For class r of beat b: alpha^D S0, S1 and S0 of its interleave, D the degree of the
-  // class's last byte in the beat.
-  wire [23:0] first_scaled;
-  wire [23:0] first_syndrome1;
-  wire [23:0] first_value;
-  wire [23:0] lp_scaled;
-  wire [23:0] lp_syndrome1;
-  wire [23:0] lp_value;
-  wire [24*BEATS-1:0] held_scaled;
-  wire [24*BEATS-1:0] held_syndrome1;
-  wire [24*BEATS-1:0] held_value;
-
-  generate
-    for (r = 0; r < CLASSES; r = r + 1) begin : g_class
-      localparam J0 = interleave_of(0, r);
-      localparam JL = interleave_of(BEATS - 1, r);
-      localparam [63:0] SCALE0 = gf_const_matrix(gf_alpha_pow(last_degree(0, r)));
-      localparam [63:0] SCALEL = gf_const_matrix(gf_alpha_pow(last_degree(BEATS - 1, r)));
-
-      assign first_scaled[8*r+7:8*r] = gf_apply(SCALE0, s0_final[8*J0+7:8*J0]);
-      assign first_syndrome1[8*r+7:8*r] = s1_final[8*J0+7:8*J0];
-      assign first_value[8*r+7:8*r] = s0_final[8*J0+7:8*J0];
-
-      assign lp_scaled[8*r+7:8*r] = gf_apply(SCALEL, s0_final[8*JL+7:8*JL]);
-      assign lp_syndrome1[8*r+7:8*r] = s1_final[8*JL+7:8*JL];
-      assign lp_value[8*r+7:8*r] = s0_final[8*JL+7:8*JL];
-
-      for (gb = 0; gb < BEATS; gb = gb + 1) begin : g_beat
-        localparam J = interleave_of(gb, r);
-        localparam [63:0] SCALE = gf_const_matrix(gf_alpha_pow(last_degree(gb, r)));
-        assign held_scaled[24*gb+8*r+7:24*gb+8*r] = gf_apply(SCALE, s0_reg[8*J+7:8*J]);
-        assign held_syndrome1[24*gb+8*r+7:24*gb+8*r] = s1_reg[8*J+7:8*J];
-        assign held_value[24*gb+8*r+7:24*gb+8*r] = s0_reg[8*J+7:8*J];
-      end
-    end
-  endgenerate
-
-  wire [23:0] bank_scaled = flit_end ? first_scaled : held_scaled[24*run_beat_reg+:24];
-  wire [23:0] bank_syndrome1 = flit_end ? first_syndrome1 : held_syndrome1[24*run_beat_reg+:24];
-  wire [23:0] bank_value = flit_end ? first_value : held_value[24*run_beat_reg+:24];
-  wire [BEAT_BITS-1:0] bank_data = flit_end ? stored[BEAT_BITS-1:0] :
-      stored[BEAT_BITS*run_beat_reg+:BEAT_BITS];
-  wire [BEAT_BITS-1:0] bank_fixed;
-
-  // CORRECT
-  rgl_rs_beat_correct #(
-      .CHUNK(BEAT_BYTES),
-      .FIRST(0),
-      .BYTES(BEAT_BYTES)
-  ) u_correct (
-      .data     (bank_data),
-      .scaled   (bank_scaled),
-      .syndrome1(bank_syndrome1),
-      .value    (bank_value),
-      .fixed    (bank_fixed)
-  );
-
-  // The link payload is corrected in R1 as well, for the used-word count in R2.
-  rgl_rs_beat_correct #(
-      .CHUNK(BEAT_BYTES),
-      .FIRST(LP_OFFSET),
-      .BYTES(LP_BYTES)
-  ) u_correct_lp (
-      .data     (s_beat_data[8*LP_OFFSET+:`RGL_LP_W]),
-      .scaled   (lp_scaled),
-      .syndrome1(lp_syndrome1),
-      .value    (lp_value),
-      .fixed    (lp_fixed)
-  );
-
-  // CORRECTED BEATS, R2 TO R5
   reg [BEAT_BITS-1:0] out_data_reg;
   reg [1:0] out_index_reg;
   reg out_valid_reg;
 
   always @(posedge clk) begin
     if (flit_end || run_reg) begin
-      out_data_reg  <= bank_fixed;
+      out_data_reg  <= flit_end ? fixed[BEAT_BITS-1:0] : stored[BEAT_BITS*run_beat_reg+:BEAT_BITS];
       out_index_reg <= flit_end ? 2'd0 : run_beat_reg;
     end
   end

@@ -20,6 +20,11 @@ module rgl_rx_fec #(
     output wire [                                  `RGL_COUNT_W-1:0] flit_count,
     output wire                                                      flit_valid,
 
+    // LEAD BEAT, R2, small build only
+    output wire                      lead_valid,
+    output wire [ `RGL_BEAT_W-1:0]   lead_beat,
+    output wire [`RGL_BEAT_BITS-1:0] lead_words,
+
     // CHECK RESULT, R4
     output wire                 lp_valid,
     output wire                 good,
@@ -52,6 +57,9 @@ module rgl_rx_fec #(
       );
 
       assign flit_beat = {`RGL_BEAT_W{1'b0}};
+      assign lead_valid = 1'b0;
+      assign lead_beat = {`RGL_BEAT_W{1'b0}};
+      assign lead_words = {`RGL_BEAT_BITS{1'b0}};
     end else begin : g_beat
       // Beats are checked around a link reset too, as whole flits are.
       // verilator lint_off UNUSEDSIGNAL
@@ -70,6 +78,9 @@ module rgl_rx_fec #(
           .m_beat_valid(flit_valid),
           .m_beat_index(flit_beat),
           .flit_count  (flit_count),
+          .m_lead_valid(lead_valid),
+          .m_lead_index(lead_beat),
+          .m_lead_data (lead_words),
           .lp_valid    (lp_valid),
           .good        (good),
           .lp          (lp),

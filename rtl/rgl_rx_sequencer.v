@@ -22,6 +22,9 @@ module rgl_rx_sequencer #(
     input wire                                                      fe_lp_valid,
     input wire                                                      fe_good,
     input wire [                                     `RGL_LP_W-1:0] fe_lp,
+    input wire                                                      fe_lead_valid,
+    input wire [                                   `RGL_BEAT_W-1:0] fe_lead_beat,
+    input wire [                                 `RGL_BEAT_BITS-1:0] fe_lead_words,
 
     // UNPACKER, R2 and R4, a beat a cycle from R2 on the small build
     output wire                                                      upk_valid,
@@ -29,6 +32,9 @@ module rgl_rx_sequencer #(
     output wire [                                   `RGL_BEAT_W-1:0] upk_beat,
     output wire [                                  `RGL_COUNT_W-1:0] upk_count,
     output wire                                                      upk_deliver,
+    output wire                                                      upk_lead_valid,
+    output wire [                                   `RGL_BEAT_W-1:0] upk_lead_beat,
+    output wire [                                 `RGL_BEAT_BITS-1:0] upk_lead_words,
 
     // LINK PAYLOAD
     output wire [`RGL_SEQ_W-1:0] ack_seq,
@@ -131,7 +137,12 @@ module rgl_rx_sequencer #(
       // The whole flit comes in one beat, always beat 0.
       // verilator lint_off UNUSEDSIGNAL
       wire [`RGL_BEAT_W-1:0] unused_beat = fe_flit_beat;
+      wire unused_lead = fe_lead_valid | (|fe_lead_beat) | (|fe_lead_words);
       // verilator lint_on UNUSEDSIGNAL
+
+      assign upk_lead_valid = 1'b0;
+      assign upk_lead_beat = {`RGL_BEAT_W{1'b0}};
+      assign upk_lead_words = {`RGL_BEAT_BITS{1'b0}};
 
       assign arrival = fe_flit_valid;
       assign rel_beats = 1'b0;
@@ -189,6 +200,11 @@ module rgl_rx_sequencer #(
       assign upk_words = rel_on_reg ? hold_rdata : fe_flit_words;
       assign upk_beat = rel_on_reg ? rel_beat_reg : fe_flit_beat;
       assign upk_count = rel_on_reg ? rel_count_reg : fe_flit_count;
+
+      // The lead beat goes with a shown arrival only, a release never has one.
+      assign upk_lead_valid = shown_r2 & fe_lead_valid;
+      assign upk_lead_beat = fe_lead_beat;
+      assign upk_lead_words = fe_lead_words;
 
       always @(posedge clk) begin
         if (!rst_n || link_reset) begin

@@ -11,6 +11,8 @@ module rgl_rx_beat_fec_checker #(
     input logic                            m_beat_valid,
     input logic [                     1:0] m_beat_index,
     input logic [        `RGL_COUNT_W-1:0] flit_count,
+    input logic                            m_lead_valid,
+    input logic [                     1:0] m_lead_index,
     input logic                            lp_valid,
     input logic                            good,
     input logic                            ev_corrected,
@@ -65,6 +67,11 @@ module rgl_rx_beat_fec_checker #(
     end
   endgenerate
 
+  a_lead_with_beat0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_lead_valid |-> m_beat_valid && m_beat_index == 2'd0 && m_lead_index != 2'd0)
+  else $error("lead beat %0d not with beat 0", m_lead_index);
+
   a_r4_depth :
   assert property (@(posedge clk) disable iff (!rst_n) lp_valid == end_pipe[2])
   else $error("check result not three cycles after the last beat");
@@ -114,6 +121,8 @@ bind rgl_rx_beat_fec rgl_rx_beat_fec_checker #(
     .m_beat_valid(m_beat_valid),
     .m_beat_index(m_beat_index),
     .flit_count  (flit_count),
+    .m_lead_valid(m_lead_valid),
+    .m_lead_index(m_lead_index),
     .lp_valid    (lp_valid),
     .good        (good),
     .ev_corrected(ev_corrected),

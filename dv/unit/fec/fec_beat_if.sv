@@ -27,6 +27,9 @@ interface fec_beat_rx_if #(
   logic                            m_beat_valid;
   logic [                     1:0] m_beat_index;
   logic [        `RGL_COUNT_W-1:0] flit_count;
+  logic                            lead_valid;
+  logic [                     1:0] lead_beat;
+  logic [LANES*`RGL_LANE_BITS-1:0] lead_data;
   logic                            lp_valid;
   logic                            good;
   logic [           `RGL_LP_W-1:0] lp;

@@ -287,6 +287,7 @@ package fec_beat_pkg;
     int bads;
     int fixes;
     int beats_checked;
+    int leads;
     int model_checks;
     int promises[3];
 
@@ -295,6 +296,15 @@ package fec_beat_pkg;
       this.vectors = vectors;
       score = new("rx_beat_fec");
       plan = new();
+    endfunction
+
+    // the lead beat: the first beat with a payload word that is not zero, when beat 0 has
+    // none, or 0 for no lead
+    static function int lead_of(flit_t f);
+      for (int w = 0; w < `RGL_PAY_WORDS; w++) begin
+        if (f[32*w+:32] != 0) return w < BeatBits / 32 ? 0 : w / (BeatBits / 32);
+      end
+      return 0;
     endfunction
 
     function void add(flit_t received, string origin);
@@ -386,13 +396,20 @@ package fec_beat_pkg;
 
     // Errors injected here on clean flits, each with the outcome the specification
     // promises; patterns without a promise are judged by the model alone.
+    // zero the payload words before word 16k, as padding at the start of a flit (k = 4 zeros
+    // every payload word)
+    static function flit_t lead_flit(flit_t f, int k);
+      for (int w = 0; w < `RGL_PAY_WORDS && w < k * BeatBits / 32; w++) f[32*w+:32] = '0;
+      return f;
+    endfunction
+
     function void add_random(int count);
       int n = vectors.tx_flit.size();
       for (int i = 0; i < count; i++) begin
         flit_t clean = i % 2 == 0 ? vectors.tx_flit[$urandom_range(
             0, n-1
         )] : beat_model::protect(
-            beat_model::random_flit(1)
+            lead_flit(beat_model::random_flit(1), i % 4 == 1 ? $urandom_range(1, 4) : 0)
         );
         flit_t received = clean;
         flit_t fixed;
@@ -565,13 +582,23 @@ package fec_beat_pkg;
                       c.good
                       ));
         end
-        if (b == 0)
+        if (b == 0) begin
+          int lead = lead_of(c.fixed);
           score.check(vif.flit_count === c.fixed[8*`RGL_LP_BYTE+:`RGL_COUNT_W], $sformatf(
                       "%s: used-word count %0d, expected %0d",
                       c.origin,
                       vif.flit_count,
                       c.fixed[8*`RGL_LP_BYTE+:`RGL_COUNT_W]
                       ));
+          score.check(vif.lead_valid === (lead != 0) && (lead == 0 || (vif.lead_beat === 2'(lead)
+              && vif.lead_data === beat_model::beat_of(c.fixed, lead))), $sformatf(
+                      "%s: lead valid %b beat %0d, expected beat %0d", c.origin, vif.lead_valid,
+                      vif.lead_beat, lead));
+          if (lead != 0) leads++;
+        end else begin
+          score.check(vif.lead_valid === 1'b0, $sformatf(
+                      "%s: lead with beat %0d", c.origin, b));
+        end
         beat_due.delete(cycle);
         beat_index_due.delete(cycle);
       end else begin
@@ -616,10 +643,11 @@ package fec_beat_pkg;
         cycle++;
       end
       $display(
-          "rx_beat_fec: %0d flits (%0d good, %0d corrected, %0d bad), %0d cut, %0d resets, %0d must fix, %0d must fail, %0d model only, %0d beats, %0d model checks, %0d checks, %0d errors",
+          "rx_beat_fec: %0d flits (%0d good, %0d corrected, %0d bad), %0d cut, %0d resets, %0d must fix, %0d must fail, %0d model only, %0d beats, %0d leads, %0d model checks, %0d checks, %0d errors",
           cases.size(), goods, fixes, bads, plan.cut, plan.resets, promises[MustFix],
-          promises[MustFail], promises[ModelOnly], beats_checked, model_checks, score.checks,
-          score.errors);
+          promises[MustFail], promises[ModelOnly], beats_checked, leads, model_checks,
+          score.checks, score.errors);
+      score.check(leads > 0, "no flit with a lead beat");
     endtask
   endclass
 

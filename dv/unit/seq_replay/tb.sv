@@ -70,6 +70,13 @@ module tb;
   logic [WORDS_W-1:0] upk_words;
   logic [`RGL_BEAT_W-1:0] upk_beat;
   logic [`RGL_COUNT_W-1:0] upk_count;
+  logic upk_lead_valid;
+  logic [`RGL_BEAT_W-1:0] upk_lead_beat;
+  logic [`RGL_BEAT_BITS-1:0] upk_lead_words;
+  // A lead beat comes with every fifth arrival, to see that it passes with shown arrivals only.
+  logic fe_lead_valid;
+  logic [`RGL_BEAT_W-1:0] fe_lead_beat;
+  logic [`RGL_BEAT_BITS-1:0] fe_lead_words;
   logic upk_deliver;
   logic [`RGL_SEQ_W-1:0] b_ack;
   logic b_msg_valid;
@@ -138,11 +145,17 @@ module tb;
       .fe_lp_valid  (fe_lp_valid),
       .fe_good      (fe_good),
       .fe_lp        (fe_lp),
+      .fe_lead_valid(fe_lead_valid),
+      .fe_lead_beat (fe_lead_beat),
+      .fe_lead_words(fe_lead_words),
       .upk_valid    (upk_valid),
       .upk_words    (upk_words),
       .upk_beat     (upk_beat),
       .upk_count    (upk_count),
       .upk_deliver  (upk_deliver),
+      .upk_lead_valid(upk_lead_valid),
+      .upk_lead_beat(upk_lead_beat),
+      .upk_lead_words(upk_lead_words),
       .ack_seq      (b_ack),
       .msg_valid    (b_msg_valid),
       .msg          (b_msg),
@@ -246,6 +259,10 @@ module tb;
     fe_words = '0;
     if (fe_valid) fe_words = WORDS_W'(flit_image(beat_flit) >> (WORDS_W * beat));
     fe_count = fe_valid ? beat_flit.count : '0;
+    fe_lead_valid = BEATS > 1 && r2_flit != null && r2_flit.count % 5 == 3;
+    fe_lead_beat = `RGL_BEAT_W'(1 + fe_count % 3);
+    fe_lead_words = fe_lead_valid ? `RGL_BEAT_BITS'(flit_image(r2_flit) >> (`RGL_BEAT_BITS *
+        fe_lead_beat)) : '0;
     fe_lp_valid = r4_flit != null;
     fe_good = fe_lp_valid ? r4_flit.good : 1'b0;
     fe_lp = fe_lp_valid ? r4_flit.lp : '0;
@@ -259,6 +276,7 @@ module tb;
   int group_beat = -1;  // last beat of the open flit, -1 when none is open
   bit group_deliver;
   int unsigned beat_errors;
+  int unsigned leads;
 
   function automatic void beat_error(string text);
     beat_errors++;
@@ -376,6 +394,12 @@ module tb;
         if (upk_deliver) board.delivered_flit(upk_words_r4, upk_count_r4);
       end else begin
         take_beat();
+      end
+      if (upk_lead_valid) begin
+        leads++;
+        if (!(upk_valid && upk_beat == 0 && fe_lead_valid && upk_lead_beat == fe_lead_beat &&
+              upk_lead_words == fe_lead_words))
+          beat_error("lead beat not with the first beat of a shown arrival");
       end
 
       for (int e = 0; e < 6; e++) counts[e] += a_events[e];
@@ -543,7 +567,12 @@ module tb;
       $error("a recovery path was not exercised");
     end
     if (BEATS > 1) begin
-      $display("hold beats meeting a read %0d, meeting a landing beat %0d", meets_read, meets_land);
+      $display("hold beats meeting a read %0d, meeting a landing beat %0d, lead beats %0d",
+               meets_read, meets_land, leads);
+      if (leads == 0) begin
+        failures++;
+        $error("no lead beat passed to the unpacker");
+      end
       if (meets_read == 0 || meets_land == 0) begin
         failures++;
         $error("a hold buffer clash was not exercised");
