@@ -283,14 +283,15 @@ Receive beats
 * ``rgl_rx_fec`` contains ``rgl_rx_beat_fec`` on the small build and the
   flit datapath (``rgl_rx_flit_fec``) on the large one. It presents the
   corrected beats on ``fe_flit_words`` with ``fe_flit_beat`` in R2 to R5, one
-  per cycle, and ``good`` and ``lp`` in R4, at every width (ports below).
-* The sequencer gives the unpacker each flit as a window of beats in
-  consecutive cycles, from the window's first beat in R2 up to beat 3, with
-  ``sq_upk_beat`` and the flit's used-word count on every beat.
-  ``sq_upk_deliver`` comes in R4 for the flit whose first beat came in R2, as
-  on the large build. A released flit takes the place of an arrival. The FEC
-  presents every window from beat 0 today, so a window is four beats (see
-  the known issue below).
+  per cycle, the lead beat (below) in R2, and ``good`` and ``lp`` in R4, at
+  every width (ports below).
+* The sequencer gives the unpacker each flit as beats 0 to 3 in consecutive
+  cycles from R2, with ``sq_upk_beat`` and the flit's used-word count on
+  every beat. ``sq_upk_deliver`` comes in R4 for the flit whose beat 0 came
+  in R2, as on the large build. A released flit takes the place of an
+  arrival. A shown arrival also carries its lead beat on
+  ``sq_upk_lead_valid``, ``sq_upk_lead_beat`` and ``sq_upk_lead_words`` in
+  R2, and a release never does.
 * The unpacker parses one beat per cycle in ``rgl_rx_beat_parse``. Beat *b*
   of a flit is registered in R3 + b, where every word is decoded as if it
   were a prefix and the successor pointers are doubled to 8 steps inside the
@@ -412,16 +413,32 @@ unbounded one). ``make unit-seq_replay`` checks every delivered flit at the
 small build and fails unless some hold beats met a read and some met a
 landing beat.
 
-Known issue. A flit delivered on arrival whose first body word lies in beat
-1, 2 or 3 (leading padding) puts that word on ``m_rx`` in R7, R8 or R9
-instead of R6 (a finding of the design review). The fix we plan keeps the
-ports: the FEC corrects all four beats in R1 with four compare banks, keeps
-them in its beat registers, and starts the window at the first beat whose
-corrected words are not all zero, so the skipped beats hold only zero
-words. The sequencer, the hold buffer and the stored window already take
-windows that start past beat 0. The unpacker must then read a skipped beat
-as padding when no packet is open and as 16 zero body words when one is.
-The FEC part is not built yet.
+The sequencer and the hold buffer also take a window that starts past beat
+0, and a hold stores the window's first beat with the count. The FEC always
+starts at beat 0, so every window is four beats.
+
+Lead beat
+~~~~~~~~~
+
+A flit whose beat 0 holds only padding would put its first body word on
+``m_rx`` in R7 to R9, so the FEC offers the first beat with a payload word
+in R2 beside beat 0. ``rgl_rx_beat_fec`` corrects all four beats in R1, one
+bank of compares per beat, from the syndromes as they complete, and writes
+the corrected beats back into its beat registers. Beat 0 goes to its output
+register from its bank and beats 1 to 3 follow from the registers. When the
+payload words of corrected beat 0 are all zero and a later beat has one
+that is not, the FEC sets ``m_lead_valid`` in R2 with ``m_lead_index`` (*k*)
+and ``m_lead_data``, beat *k* read from its register. Only words 0 to 58
+count, because words past the used-word count are zero by the placement
+rule, and words 59 to 63 of beat 3 hold the link payload, CRC and parity.
+Beat *k* leaves its register no earlier than the end of R2 + *k*, so the
+lead and the in-order beats both come from it.
+
+The sequencer passes the lead with a shown arrival and never with a
+release. The unpacker decides in R4, from its carry, whether to walk the
+lead beat (no packet open, so beats 0 to *k* - 1 are padding) or the
+in-order beats. ``make unit-fec`` checks the lead of about 300 flits a seed
+with leading zero beats, with and without correctable errors in them.
 
 Latency at every width
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -489,6 +506,10 @@ port                 dir    meaning
 ``m_beat_index``     out    index of the beat on ``m_beat_data``
 ``flit_count``       out    corrected used-word count, valid from R2 (with
                             beat 0) until the next flit's R2
+``m_lead_valid``     out    R2, beat 0's payload words are zero and beat
+                            ``m_lead_index`` is the first with one that is not
+``m_lead_index``     out    R2, the lead beat *k* (1 to 3)
+``m_lead_data``      out    R2, corrected beat *k*
 ``lp_valid``         out    R4, one pulse per flit
 ``good``             out    R4, the flit passed correction and the CRC
 ``lp``               out    R4, corrected link payload
@@ -506,22 +527,22 @@ cycle  work
 =====  =====================================================================
 <R1    beats 0 to 2 stored; per-class terms T0 and T1 and the CRC over 64
        bytes advance S0 = S0 + T0, S1 = S1 alpha^k + T1 and the CRC register
-R1     beat 3 completes S0, S1 and the CRC over bytes 192 to 241; beat 0 and
-       the link payload bytes are corrected; syndromes, the CRC XOR the
-       received field, and the corrected link payload registered
+R1     beat 3 completes S0, S1 and the CRC over bytes 192 to 241; all four
+       beats and the link payload bytes are corrected and the lead beat
+       found; syndromes, the CRC XOR the received field, the corrected link
+       payload and the corrected beats registered
 R2     alpha^k = S1/S0 through a log table, the code bound k < n, and the
-       uncorrectable cases (one syndrome zero, or k >= n); beat 1 corrected
+       uncorrectable cases (one syndrome zero, or k >= n)
 R3     the CRC check adds, for each corrected interleave, the term e(x)
        x^(8(249-p)) mod P of its value e at byte p (0 for parity bytes),
-       taken from a table by k; beat 2 corrected
-R4     ``good``, ``lp`` and the events registered; beat 3 corrected
+       taken from a table by k
+R4     ``good``, ``lp`` and the events registered
 =====  =====================================================================
 
 Correction compares alpha^d (alpha^D S0) with S1 for each of a beat's 64
 bytes, where D is the degree of the class's last byte in that beat and *d*
-the byte's distance from it. One bank of 64 compares therefore serves every
-beat, and it is free again before the next flit's R1, because a flit takes
-four beats. The depth is the same whether nothing or three bytes are
-corrected. A beat is held in its own register until its correction cycle,
-and at one beat per cycle the next flit's beat *b* arrives just after it is
-read.
+the byte's distance from it. Each beat has a bank of 64 compares with its
+own constants, so all four beats are corrected in R1, as the lead beat
+needs. The depth is the same whether nothing or three bytes are corrected.
+A beat is held in its own register, corrected from R1 on, until it leaves,
+and at one beat per cycle the next flit's beat *b* arrives just after.
