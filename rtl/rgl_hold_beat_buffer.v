@@ -1,4 +1,4 @@
-// Hold buffer of the small build: four beat rows a slot, two banks by sequence parity.
+// Hold buffer of the small build: four beat rows a slot, two banks by beat parity.
 
 `include "rgl_defs.vh"
 
@@ -25,18 +25,14 @@ module rgl_hold_beat_buffer #(
     input wire [      WIDTH-1:0] wr_data
 );
 
-  // A release read owns its bank for its whole burst, so a hold beat that meets a read of its
-  // bank, or a delayed beat landing in its bank, waits in the delay register and is written
-  // exactly four cycles later. A release read only starts on a bank with no delayed beat and no
-  // hold burst under way, so a delayed beat never meets a read when it lands, one beat enters
-  // and one leaves each cycle, and no write is lost. The same rule keeps a release from reading
-  // a slot whose hold write has not finished.
+  // Beats alternate banks within a read and within a write, so a read and a write that start
+  // an odd number of cycles apart never meet in a bank. The sequencer starts each release an
+  // odd number of cycles after the arrival of any flit whose hold write it can meet.
 
   localparam BEAT_W = `RGL_BEAT_W;
   localparam integer LAST_BEAT_I = `RGL_BEATS - 1;
   localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_I[BEAT_W-1:0];
-  localparam DELAY = `RGL_BEATS;
-  localparam ROW_W = SLOT_W - 1 + BEAT_W;
+  localparam ROW_W = SLOT_W + BEAT_W - 1;
   localparam ADDR_W = $clog2(BANK_ROWS);  // more than ROW_W, the upper rows unused
 
   // READ BURST
@@ -47,8 +43,8 @@ module rgl_hold_beat_buffer #(
   wire rd_now = rd_valid | rd_more_reg;
   wire [SLOT_W-1:0] rd_now_slot = rd_more_reg ? rd_slot_reg : rd_slot;
   wire [BEAT_W-1:0] rd_now_beat = rd_more_reg ? rd_beat_reg : rd_beat;
-  wire rd_bank = rd_now_slot[0];
-  wire [ROW_W-1:0] rd_row = {rd_now_slot[SLOT_W-1:1], rd_now_beat};
+  wire rd_bank = rd_now_beat[0];
+  wire [ROW_W-1:0] rd_row = {rd_now_slot, rd_now_beat[BEAT_W-1:1]};
 
   always @(posedge clk) begin
     if (!rst_n || clear) rd_more_reg <= 1'b0;
@@ -62,6 +58,8 @@ module rgl_hold_beat_buffer #(
     end
   end
 
+  assign rd_ready = ~rd_more_reg;
+
   // WRITE BURST
   reg wr_more_reg;
   reg [SLOT_W-1:0] wr_slot_reg;
@@ -70,8 +68,8 @@ module rgl_hold_beat_buffer #(
   wire wr_now = wr_valid | wr_more_reg;
   wire [SLOT_W-1:0] wr_now_slot = wr_more_reg ? wr_slot_reg : wr_slot;
   wire [BEAT_W-1:0] wr_now_beat = wr_more_reg ? wr_beat_reg : wr_beat;
-  wire wr_bank = wr_now_slot[0];
-  wire [ROW_W-1:0] wr_row = {wr_now_slot[SLOT_W-1:1], wr_now_beat};
+  wire wr_bank = wr_now_beat[0];
+  wire [ROW_W-1:0] wr_row = {wr_now_slot, wr_now_beat[BEAT_W-1:1]};
 
   always @(posedge clk) begin
     if (!rst_n || clear) wr_more_reg <= 1'b0;
@@ -85,42 +83,6 @@ module rgl_hold_beat_buffer #(
     end
   end
 
-  // DELAY REGISTER
-  // Stage DELAY-1 lands in its bank this cycle.
-  reg [DELAY-1:0] dly_valid_reg;
-  reg [DELAY-1:0] dly_bank_reg;
-  reg [ROW_W-1:0] dly_row_reg[0:DELAY-1];
-  reg [WIDTH-1:0] dly_data_reg[0:DELAY-1];
-
-  wire land = dly_valid_reg[DELAY-1];
-  wire land_bank = dly_bank_reg[DELAY-1];
-  wire wr_meets_read = wr_now & rd_now & (rd_bank == wr_bank);
-  wire wr_meets_land = wr_now & land & (land_bank == wr_bank);
-  wire wr_direct = wr_now & ~wr_meets_read & ~wr_meets_land;
-  wire wr_wait = wr_now & ~wr_direct;
-
-  always @(posedge clk) begin
-    if (!rst_n || clear) dly_valid_reg <= {DELAY{1'b0}};
-    else dly_valid_reg <= {dly_valid_reg[DELAY-2:0], wr_wait};
-  end
-
-  integer st;
-  always @(posedge clk) begin
-    dly_bank_reg <= {dly_bank_reg[DELAY-2:0], wr_bank};
-    dly_row_reg[0] <= wr_row;
-    dly_data_reg[0] <= wr_data;
-    for (st = 1; st < DELAY; st = st + 1) begin
-      dly_row_reg[st]  <= dly_row_reg[st-1];
-      dly_data_reg[st] <= dly_data_reg[st-1];
-    end
-  end
-
-  // READ ADMISSION
-  wire [DELAY-1:0] dly_in_rd_bank = dly_valid_reg & (rd_slot[0] ? dly_bank_reg : ~dly_bank_reg);
-  wire wr_in_rd_bank = wr_more_reg & (wr_slot_reg[0] == rd_slot[0]);
-
-  assign rd_ready = ~rd_more_reg & ~|dly_in_rd_bank & ~wr_in_rd_bank;
-
   // BANKS
   wire [WIDTH-1:0] bank_rdata[0:1];
   reg last_bank_reg;
@@ -129,19 +91,18 @@ module rgl_hold_beat_buffer #(
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bank
       wire bank_rd = rd_now & (rd_bank == b);
-      wire bank_land = land & (land_bank == b);
-      wire bank_wr = wr_direct & (wr_bank == b);
-      wire [ROW_W-1:0] bank_row = bank_land ? dly_row_reg[DELAY-1] : bank_rd ? rd_row : wr_row;
+      wire bank_wr = wr_now & (wr_bank == b);
+      wire [ROW_W-1:0] bank_row = bank_rd ? rd_row : wr_row;
 
       rgl_ram_1rw #(
           .WIDTH(WIDTH),
           .DEPTH(BANK_ROWS)
       ) u_bank (
           .clk  (clk),
-          .ce   (bank_rd | bank_land | bank_wr),
-          .we   (bank_land | bank_wr),
+          .ce   (bank_rd | bank_wr),
+          .we   (bank_wr & ~bank_rd),
           .addr ({{(ADDR_W - ROW_W) {1'b0}}, bank_row}),
-          .wdata(bank_land ? dly_data_reg[DELAY-1] : wr_data),
+          .wdata(wr_data),
           .rdata(bank_rdata[b])
       );
     end

@@ -92,7 +92,8 @@ module rgl_rx_sequencer #(
   wire rd_ready;
   wire rel_held = slot_valid_reg[rel_slot] & (slot_seq_reg[rel_slot] == rel_reg);
   wire rel_missing = ~rel_held;
-  wire rd_issue = active & rel_held & rd_ready;
+  wire rel_phase;  // small build: a release read meets no hold write if it starts now
+  wire rd_issue = active & rel_held & rd_ready & rel_phase;
 
   // R2 UNPACKER INPUT
   wire [DATA_W-1:0] hold_rdata;
@@ -146,6 +147,7 @@ module rgl_rx_sequencer #(
 
       assign arrival = fe_flit_valid;
       assign rel_beats = 1'b0;
+      assign rel_phase = 1'b1;
       assign upk_valid = active & (rd_r2_reg | fe_flit_valid);
       assign upk_words = rd_r2_reg ? hold_rdata[`RGL_PAY_BITS-1:0] : fe_flit_words;
       assign upk_count = rd_r2_reg ? hold_rdata[`RGL_PAY_BITS+:`RGL_COUNT_W] : fe_flit_count;
@@ -196,6 +198,20 @@ module rgl_rx_sequencer #(
 
       assign arrival = fe_flit_valid & ~fe_more_reg;
       assign rel_beats = rel_on_reg;
+
+      // RELEASE PHASE
+      // Hold beat b of an arrival is written in R4+b and release beat b read in X+b, in the
+      // bank of the beat's parity. A release that starts an even number of cycles after an
+      // arrival's R2, up to four, could meet that arrival's hold write, so it waits a cycle.
+      reg [2:0] since_arrival_reg;  // cycles since the last arrival's R2, saturated
+
+      always @(posedge clk) begin
+        if (!rst_n || link_reset) since_arrival_reg <= 3'd7;
+        else if (arrival) since_arrival_reg <= 3'd1;
+        else if (since_arrival_reg != 3'd7) since_arrival_reg <= since_arrival_reg + 3'd1;
+      end
+
+      assign rel_phase = ~arrival & (since_arrival_reg != 3'd2) & (since_arrival_reg != 3'd4);
       assign upk_valid = active & (rel_on_reg | shown_beat);
       assign upk_words = rel_on_reg ? hold_rdata : fe_flit_words;
       assign upk_beat = rel_on_reg ? rel_beat_reg : fe_flit_beat;

@@ -1,4 +1,4 @@
-# Small build's hold buffer, 4 slots of four beats of 2 bits: a release returns each beat's last hold write before it, whatever the clashes with the delay register. Bounded (BMC), depth 18 cycles from reset, no induction; the unbounded proof (abc pdr) was still open after 270 s.
+# Small build's hold buffer, 4 slots of four beats of 2 bits: a release read of a beat returns its last hold write, with reads and writes an odd number of cycles apart. Bounded (BMC), depth 18 cycles from reset, no induction.
 [options]
 mode bmc
 depth 18

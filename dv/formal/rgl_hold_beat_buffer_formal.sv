@@ -1,4 +1,4 @@
-// Formal harness of the small build's hold buffer: a release returns each beat's last hold write before it.
+// Formal harness of the small build's hold buffer: a release read of a beat returns its last hold write.
 
 `include "rgl_defs.vh"
 
@@ -81,23 +81,32 @@ module rgl_hold_beat_buffer_formal #(
   // SEQUENCER RULES
   // A read starts only while the buffer is ready and a write only after the previous one. A
   // hold fills an empty slot and a release empties a full one, so a slot is written again only
-  // after a release of it has started, and never in the cycle that release starts.
+  // after a release of it has started. Reads and writes start an odd number of cycles apart
+  // when their bursts overlap, as the sequencer's release phase makes them.
   reg [(1<<SLOT_W)-1:0] full_reg;
+  reg [2:0] rd_since_reg;  // cycles since the last read start, saturated
+  reg [2:0] wr_since_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       full_reg <= {(1 << SLOT_W) {1'b0}};
+      rd_since_reg <= 3'd7;
+      wr_since_reg <= 3'd7;
     end else begin
       if (rd_valid) full_reg[rd_slot] <= 1'b0;
       if (wr_valid) full_reg[wr_slot] <= 1'b1;
+      rd_since_reg <= rd_valid ? 3'd1 : (rd_since_reg == 3'd7 ? 3'd7 : rd_since_reg + 3'd1);
+      wr_since_reg <= wr_valid ? 3'd1 : (wr_since_reg == 3'd7 ? 3'd7 : wr_since_reg + 3'd1);
     end
   end
 
   always @(*) begin
     if (first_reg) assume (!rst_n);
-    if (rd_valid) assume (rd_ready && full_reg[rd_slot]);
-    if (wr_valid) assume (!wr_more_reg && !full_reg[wr_slot]);
-    if (rd_valid && wr_valid) assume (rd_slot != wr_slot);
+    // every window starts at beat 0, as the FEC presents it
+    if (rd_valid) assume (rd_ready && full_reg[rd_slot] && !wr_valid && wr_since_reg != 3'd2 &&
+                          rd_beat == 2'd0);
+    if (wr_valid) assume (!wr_more_reg && !full_reg[wr_slot] && rd_since_reg != 3'd2 &&
+                          wr_beat == 2'd0);
   end
 
   // WATCHED BEAT
@@ -109,33 +118,26 @@ module rgl_hold_beat_buffer_formal #(
     watch_beat_reg <= watch_beat_reg;
   end
 
-  // A release returns the slot as it was when the release started. A hold into the slot that
-  // comes later (after the slot was freed) belongs to the next flit, even where it presents
-  // a beat before the release reads it.
+  // A read returns the beat's last write presented before the read. A hold into the slot
+  // after its release has started presents each beat after the release has read it.
   wire wr_watched = wr_now && wr_now_slot == watch_slot_reg && wr_now_beat == watch_beat_reg;
-  wire rd_start = rd_valid && rd_slot == watch_slot_reg;
   wire rd_watched = rd_now && rd_now_slot == watch_slot_reg && rd_now_beat == watch_beat_reg;
 
   reg             known_reg;  // written since reset or clear
   reg [WIDTH-1:0] value_reg;  // its last write before this cycle
-  reg             start_known_reg;  // the same when the release under way started
-  reg [WIDTH-1:0] start_value_reg;
   reg             check_reg;  // it was read last cycle
   reg [WIDTH-1:0] expect_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       known_reg <= 1'b0;
-      start_known_reg <= 1'b0;
       check_reg <= 1'b0;
     end else begin
       if (wr_watched) known_reg <= 1'b1;
-      if (rd_start) start_known_reg <= known_reg;
-      check_reg <= rd_watched && (rd_start ? known_reg : start_known_reg);
+      check_reg <= rd_watched && known_reg;
     end
     if (wr_watched) value_reg <= wr_data;
-    if (rd_start) start_value_reg <= value_reg;
-    expect_reg <= rd_start ? value_reg : start_value_reg;
+    expect_reg <= value_reg;
   end
 
   // PROPERTY

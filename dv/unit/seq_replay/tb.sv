@@ -407,17 +407,18 @@ module tb;
     end
   end
 
-  // HOLD BUFFER CLASHES, small build
-  // Hold beats that meet a release read of their bank, and those that meet a delayed beat
-  // landing in their bank, as when two holds of one parity follow each other during a release.
+  // HOLD BUFFER, small build
+  // Cycles in which a release read and a hold write run together (in opposite banks), and
+  // releases that waited a cycle for their phase.
   int unsigned meets_read;
   int unsigned meets_land;
 
   if (BEATS > 1) begin : g_clashes
     always @(posedge clk) begin
       if (rst_n && !link_reset) begin
-        meets_read += u_sequencer.g_beat.u_hold.wr_meets_read;
-        meets_land += u_sequencer.g_beat.u_hold.wr_meets_land;
+        meets_read += u_sequencer.g_beat.u_hold.rd_now && u_sequencer.g_beat.u_hold.wr_now;
+        meets_land += u_sequencer.active && u_sequencer.rel_held && u_sequencer.rd_ready &&
+            !u_sequencer.rel_phase;
       end
     end
   end
@@ -567,15 +568,15 @@ module tb;
       $error("a recovery path was not exercised");
     end
     if (BEATS > 1) begin
-      $display("hold beats meeting a read %0d, meeting a landing beat %0d, lead beats %0d",
+      $display("release reads beside hold writes %0d, releases waiting for their phase %0d, lead beats %0d",
                meets_read, meets_land, leads);
       if (leads == 0) begin
         failures++;
         $error("no lead beat passed to the unpacker");
       end
-      if (meets_read == 0 || meets_land == 0) begin
+      if (meets_read == 0) begin
         failures++;
-        $error("a hold buffer clash was not exercised");
+        $error("no release beside a hold write");
       end
     end
     if (failures == 0) begin
