@@ -341,8 +341,8 @@ Memories
 array            rows x bits                macros
 ===============  =========================  ================================
 replay rows      256 x 512                  2 of 256 x 256
-hold buffer      2 banks of 128 x 512,      4 of 256 x 256, half the rows used
-                 row (slot / 2) x 4 + beat
+hold buffer      2 banks of 128 x 512, by   4 of 256 x 256, half the rows used
+                 beat parity
 receive ring     2 banks of 64 x 2,176      by ``rgl_ram_1rw``
                  (lines of 64 words and
                  tags, 8,192 words)
@@ -367,55 +367,44 @@ cycle, and its beats reach the unpacker one cycle after each read. It
 delivers in R4 of its first beat, as an arrival does, and the next release
 can start in the cycle after its last read.
 
-The hold buffer (``rgl_hold_beat_buffer``) has two banks by sequence parity,
-one single-port macro pair each. We keep four rules:
+The hold buffer (``rgl_hold_beat_buffer``) has two banks by beat parity,
+one single-port macro pair each, and beat *b* of slot *s* is row 2*s* +
+*b*/2 of bank *b* mod 2. A hold writes beat *b* in R4 + *b* of its arrival.
+A release that starts in cycle *X* reads beat *b* in *X* + *b*, and the
+sequencer starts it only when *X* is not R2, R2 + 2 or R2 + 4 of the last
+arrival (``since_arrival_reg``), so *X* - R4 is odd for every hold write
+that its reads can overlap. Release windows follow each other every four
+cycles and keep their parity. The table shows a release started in R3 of
+arrival *A*, which is held, with *A*'s write (R *n* is cycle *n* of *A*).
 
-* A release read owns its bank for its whole window.
-* A hold beat goes to its bank directly, unless that bank is being read or
-  a delayed beat lands in it in that cycle. It then enters the delay
-  register, a shift register of four beats, and is written exactly four
-  cycles later from its last stage.
-* A landing beat always writes its bank.
-* A release read starts only on a bank that holds no beat in the delay
-  register and has no hold write under way.
+=====  =====================  =====================
+cycle  release read (bank)    hold write of A (bank)
+=====  =====================  =====================
+R3     beat 0 (0)
+R4     beat 1 (1)             beat 0 (0)
+R5     beat 2 (0)             beat 1 (1)
+R6     beat 3 (1)             beat 2 (0)
+R7     next release beat 0    beat 3 (1)
+       (0)
+=====  =====================  =====================
 
-Because of the last rule, a release read of bank *p* that starts in cycle *X*
-sees no delayed beat of bank *p* that entered before *X*, and every beat that
-enters during the read entered at *X* or later and lands at *X* + 4 or later,
-after the read's last row. A landing beat thus never meets a read of its
-bank. One hold beat at most enters per cycle, since holds are four cycles
-apart, and one beat leaves per cycle, so the four stages never overflow and
-no write is lost. Two holds of one parity during a release show how this
-works. Hold *A* meets the read in its bank and waits, and hold *B* of the
-same parity follows four cycles later. Each beat of *B* then meets *A*'s
-beat that lands in the same cycle, enters the stage that beat has just
-left, and lands four cycles after it. The release of the next number of
-that parity waits until *B* has landed. This is the case that the large
-build's rule (the parked write wins the next cycle) was made for. Here the
-cost is a release that starts later, never a lost write.
+The read and the write are always in opposite banks, because they start an
+odd number of cycles apart, and the same holds for the next release. A
+release of *A* itself can start in R5 at the earliest, which reads beat *b*
+in R5 + *b*, one cycle after its write. A hold into a slot whose release
+has started writes each beat after the release has read it. No write waits
+and no delay register is needed. A release waits at most one cycle for its
+phase. ``make formal-hold_beat_buffer`` checks that a release returns each
+beat's last hold write before it, for 18 cycles from reset on a buffer of
+four slots (a bounded proof, not an unbounded one), and its bound checker
+asserts that no read and write meet in a bank. ``make unit-seq_replay``
+checks every delivered flit at the small build and fails unless some
+releases ran beside hold writes and some waited for their phase.
 
-The same rules cover the two hold buffer faults found in the design review.
-A release never reads a slot whose hold write has not finished, because a
-hold under way or a delayed beat in the slot's bank holds the release back.
-This is the case of a resent flit that fills a gap while the next number is
-held: it is held too, and released once its last beat is written. The
-beats of a write that straddles two release windows wait only where they
-meet the read of their own bank, and land in the next window, which reads
-the other bank. A hold into a slot whose release has started belongs to the
-next flit of that slot, and its beats meet that release and land after it.
-
-The cost is 2,048 flops for the delay register and releases that can wait
-while holds of one parity come back to back. A release of the held backlog
-otherwise proceeds at one flit per window. ``make formal-hold_beat_buffer``
-checks that a release returns each beat's last hold write before it, for 18
-cycles from reset on a buffer of four slots (a bounded proof, not an
-unbounded one). ``make unit-seq_replay`` checks every delivered flit at the
-small build and fails unless some hold beats met a read and some met a
-landing beat.
-
-The sequencer and the hold buffer also take a window that starts past beat
-0, and a hold stores the window's first beat with the count. The FEC always
-starts at beat 0, so every window is four beats.
+A hold stores the window's first beat with the count and a release reads
+from it, but the FEC starts every window at beat 0, and the bank rule above
+depends on that: a hold write that started at a later beat could overtake a
+release of the same slot.
 
 Lead beat
 ~~~~~~~~~
