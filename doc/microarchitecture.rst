@@ -399,7 +399,8 @@ beat's last hold write before it, for 18 cycles from reset on a buffer of
 four slots (a bounded proof, not an unbounded one), and its bound checker
 asserts that no read and write meet in a bank. ``make unit-seq_replay``
 checks every delivered flit at the small build and fails unless some
-releases ran beside hold writes and some waited for their phase.
+releases ran beside hold writes. In that test releases always found their
+phase, so no test reaches the wait.
 
 A hold stores the window's first beat with the count and a release reads
 from it, but the FEC starts every window at beat 0, and the bank rule above
