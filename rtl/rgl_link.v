@@ -72,6 +72,7 @@ module rgl_link #(
   wire [15:0]            rg_nak_retry;
   wire [8:0]             rg_hold_room;
   wire [7:0]             rg_held_repeat;
+  wire [7:0]             rg_bad_limit;
   wire [15:0]            rg_l0p_ack_limit;
   wire [15:0]            rg_l0p_abandon_limit;
   wire [15:0]            rg_init_timeout;
@@ -88,11 +89,16 @@ module rgl_link #(
   wire [`RGL_WIDTH_W-1:0] wc_tx_width;
 
   // PACKER
-  wire [`RGL_PAY_BITS-1:0] pk_flit_words;        // flit register
+  // The small build's transmit units pass 16-word beats instead of flits.
+  localparam TX_WORDS_BITS = (LANES >= 16) ? `RGL_PAY_BITS : `RGL_BEAT_BITS;
+
+  wire [TX_WORDS_BITS-1:0] pk_flit_words;        // flit or beat register
   wire [`RGL_COUNT_W-1:0] pk_flit_count;
   wire                   pk_share_valid;
   wire [3:0]             pk_share;
   wire                   pk_flit_done;           // last share of a slot is in
+  wire [`RGL_BEAT_W-1:0] pk_beat;                // small build, beat of the share
+  wire                   pk_beat_done;           // small build, the share completes its beat
 
   // REPLAY
   wire                   rp_slot_new;            // slot given to new data
@@ -101,7 +107,7 @@ module rgl_link #(
   wire                   rp_out_resend;
   wire                   rp_out_payload;
   wire [`RGL_SEQ_W-1:0]  rp_out_seq;
-  wire [`RGL_PAY_BITS-1:0] rp_out_words;
+  wire [TX_WORDS_BITS-1:0] rp_out_words;
   wire [`RGL_COUNT_W-1:0] rp_out_count;
   wire [63:0]            rp_out_crc;
   wire [47:0]            rp_out_parity;
@@ -117,7 +123,8 @@ module rgl_link #(
   // TX PROTECT
   wire [63:0]            tp_pay_crc;             // T2, terms of the payload region
   wire [47:0]            tp_pay_parity;
-  wire [`RGL_FLIT_BITS-1:0] tp_flit;             // T3, protected flit
+  wire [LANES*`RGL_LANE_BITS-1:0] tp_flit;       // T3, protected flit or unprotected beat
+  wire [LANES*`RGL_LANE_BITS-1:0] tp_beat;       // small build, T4, protected beat
   wire                   tp_flit_valid;
   wire [3:0]             tp_share;
   wire                   tp_sq_msg_taken;
@@ -189,6 +196,7 @@ module rgl_link #(
   wire                   fc_ev_link_up;
   wire                   fc_ev_link_down;
   wire                   fc_ev_protocol;
+  wire                   fc_ev_bad_retrain;
 
   // WIDTH CONTROL
   wire                   wc_msg_valid;
@@ -221,7 +229,7 @@ module rgl_link #(
   assign events[`RGL_CNT_SEL_RESENDS] = rp_ev_sel_resend;
   assign events[`RGL_CNT_GBN_RESENDS] = rp_ev_gbn_resend;
   assign events[`RGL_CNT_TIMER_EXPIRIES] = rp_ev_timer_expiry;
-  assign events[`RGL_CNT_RETRAINS] = rp_ev_retrain | rg_retrain_req;
+  assign events[`RGL_CNT_RETRAINS] = rp_ev_retrain | rg_retrain_req | fc_ev_bad_retrain;
   assign events[`RGL_CNT_L0P_DONE] = wc_ev_l0p_done;
   assign events[`RGL_CNT_L0P_REJECTED] = wc_ev_l0p_rejected;
   assign events[`RGL_CNT_L0P_ABANDONED] = wc_ev_l0p_abandoned;
@@ -260,7 +268,9 @@ module rgl_link #(
       .flit_count       (pk_flit_count),
       .share_valid      (pk_share_valid),
       .share            (pk_share),
-      .flit_done        (pk_flit_done)
+      .flit_done        (pk_flit_done),
+      .beat             (pk_beat),
+      .beat_done        (pk_beat_done)
   );
 
   rgl_replay #(
@@ -284,6 +294,8 @@ module rgl_link #(
       .pk_share_valid   (pk_share_valid),
       .pk_share         (pk_share),
       .pk_flit_done     (pk_flit_done),
+      .pk_beat          (pk_beat),
+      .pk_beat_done     (pk_beat_done),
       .pay_crc          (tp_pay_crc),
       .pay_parity       (tp_pay_parity),
       .rx_lp_valid      (fe_lp_valid),
@@ -318,6 +330,8 @@ module rgl_link #(
       .pk_share_valid   (pk_share_valid),
       .pk_share         (pk_share),
       .pk_flit_done     (pk_flit_done),
+      .pk_beat          (pk_beat),
+      .pk_beat_done     (pk_beat_done),
       .pay_crc          (tp_pay_crc),
       .pay_parity       (tp_pay_parity),
       .rp_valid         (rp_out_valid),
@@ -342,6 +356,7 @@ module rgl_link #(
       .flit             (tp_flit),
       .flit_valid       (tp_flit_valid),
       .share            (tp_share),
+      .protected_beat   (tp_beat),
       .ev_tx_flit       (tp_ev_tx_flit),
       .ev_tx_nop        (tp_ev_tx_nop)
   );
@@ -356,6 +371,7 @@ module rgl_link #(
       .tx_flit          (tp_flit),
       .tx_flit_valid    (tp_flit_valid),
       .tx_share         (tp_share),
+      .tx_beat          (tp_beat),
       .tx_width         (wc_tx_width),
       .phy_tx_data      (phy_tx_data),
       .phy_tx_valid     (phy_tx_valid),
@@ -508,6 +524,7 @@ module rgl_link #(
       .phy_link_up      (phy_link_up),
       .phy_ready        (phy_ready),
       .init_timeout     (rg_init_timeout),
+      .bad_limit        (rg_bad_limit),
       .s_tx_valid       (s_tx_valid),
       .s_tx_ready       (s_tx_ready),
       .s_tx_seg_valid   (s_tx_seg_valid),
@@ -529,6 +546,7 @@ module rgl_link #(
       .link_active      (fc_link_active),
       .link_reset       (fc_link_reset),
       .retrain_req      (fc_retrain_req),
+      .ev_bad_retrain   (fc_ev_bad_retrain),
       .ev_link_up       (fc_ev_link_up),
       .ev_link_down     (fc_ev_link_down),
       .ev_protocol      (fc_ev_protocol)
@@ -557,7 +575,7 @@ module rgl_link #(
       .ev_link_down       (fc_ev_link_down),
       .ev_bad_flit        (fe_ev_bad),
       .ev_replay          (rp_ev_timer_expiry),
-      .ev_retrain         (rp_ev_retrain | rg_retrain_req),
+      .ev_retrain         (rp_ev_retrain | rg_retrain_req | fc_ev_bad_retrain),
       .ev_l0p_done        (wc_ev_l0p_done),
       .ev_l0p_fail        (wc_ev_l0p_rejected | wc_ev_l0p_abandoned),
       .ev_protocol        (fc_ev_protocol | up_ev_protocol),
@@ -570,6 +588,7 @@ module rgl_link #(
       .nak_retry          (rg_nak_retry),
       .hold_room          (rg_hold_room),
       .held_repeat        (rg_held_repeat),
+      .bad_limit          (rg_bad_limit),
       .l0p_ack_limit      (rg_l0p_ack_limit),
       .l0p_abandon_limit  (rg_l0p_abandon_limit),
       .init_timeout       (rg_init_timeout),

@@ -62,6 +62,7 @@ module rgl_credit_formal #(
       .phy_link_up   (phy_link_up),
       .phy_ready     (phy_ready),
       .init_timeout  (init_timeout),
+      .bad_limit     (8'd0),
       .s_tx_valid    (s_tx_valid),
       .s_tx_ready    (s_tx_ready),
       .s_tx_seg_valid(s_tx_seg_valid),
@@ -83,6 +84,7 @@ module rgl_credit_formal #(
       .link_active   (link_active),
       .link_reset    (link_reset),
       .retrain_req   (),
+      .ev_bad_retrain(),
       .ev_link_up    (),
       .ev_link_down  (),
       .ev_protocol   ()
@@ -255,5 +257,15 @@ module rgl_credit_formal #(
       end
     end
   endgenerate
+
+  // WAITING BEATS
+  // A flag that is set while a beat waits is one that its pools still cover, so the
+  // flags need no keeping term (a_flags_held of the bound checker is the same rule at
+  // the ports).
+  always @(*) begin
+    if (!first_reg && rst_n) begin
+      a_kept_flag_good : assert ((u_flow_control.flag_keep & ~u_flow_control.flag_good) == 3'b000);
+    end
+  end
 
 endmodule
