@@ -377,14 +377,15 @@ Receive beats
 * ``rgl_rx_fec`` contains ``rgl_rx_beat_fec`` on the small build and the
   flit datapath (``rgl_rx_flit_fec``) on the large one. It presents the
   corrected beats on ``fe_flit_words`` with ``fe_flit_beat`` in R2 to R5, one
-  per cycle, and ``good`` and ``lp`` in R4, at every width (ports below).
-* The sequencer gives the unpacker each flit as a window of beats in
-  consecutive cycles, from the window's first beat in R2 up to beat 3, with
-  ``sq_upk_beat`` and the flit's used-word count on every beat.
-  ``sq_upk_deliver`` comes in R4 for the flit whose first beat came in R2, as
-  on the large build. A released flit takes the place of an arrival. The FEC
-  presents every window from beat 0 today, so a window is four beats (see
-  the known issue below).
+  per cycle, the lead beat (below) in R2, and ``good`` and ``lp`` in R4, at
+  every width (ports below).
+* The sequencer gives the unpacker each flit as beats 0 to 3 in consecutive
+  cycles from R2, with ``sq_upk_beat`` and the flit's used-word count on
+  every beat. ``sq_upk_deliver`` comes in R4 for the flit whose beat 0 came
+  in R2, as on the large build. A released flit takes the place of an
+  arrival. A shown arrival also carries its lead beat on
+  ``sq_upk_lead_valid``, ``sq_upk_lead_beat`` and ``sq_upk_lead_words`` in
+  R2, and a release never does.
 * The unpacker parses one beat per cycle in ``rgl_rx_beat_parse``. Beat *b*
   of a flit is registered in R3 + b, where ``rgl_rx_beat_decode`` decodes
   every word as if it were a prefix and doubles the successor pointers to 8
@@ -435,8 +436,8 @@ Memories
 array            rows x bits                macros
 ===============  =========================  ================================
 replay rows      256 x 512                  2 of 256 x 256
-hold buffer      2 banks of 128 x 512,      4 of 256 x 256, half the rows used
-                 row (slot / 2) x 4 + beat
+hold buffer      2 banks of 128 x 512, by   4 of 256 x 256, half the rows used
+                 beat parity
 receive ring     2 banks of 64 x 2,176      by ``rgl_ram_1rw``
                  (lines of 64 words and
                  tags, 8,192 words)
@@ -461,62 +462,68 @@ cycle, and its beats reach the unpacker one cycle after each read. It
 delivers in R4 of its first beat, as an arrival does, and the next release
 can start in the cycle after its last read.
 
-The hold buffer (``rgl_hold_beat_buffer``) has two banks by sequence parity,
-one single-port macro pair each. We keep four rules:
+The hold buffer (``rgl_hold_beat_buffer``) has two banks by beat parity,
+one single-port macro pair each, and beat *b* of slot *s* is row 2*s* +
+*b*/2 of bank *b* mod 2. A hold writes beat *b* in R4 + *b* of its arrival.
+A release that starts in cycle *X* reads beat *b* in *X* + *b*, and the
+sequencer starts it only when *X* is not R2, R2 + 2 or R2 + 4 of the last
+arrival (``since_arrival_reg``), so *X* - R4 is odd for every hold write
+that its reads can overlap. Release windows follow each other every four
+cycles and keep their parity. The table shows a release started in R3 of
+arrival *A*, which is held, with *A*'s write (R *n* is cycle *n* of *A*).
 
-* A release read owns its bank for its whole window.
-* A hold beat goes to its bank directly, unless that bank is being read or
-  a delayed beat lands in it in that cycle. It then enters the delay
-  register, a shift register of four beats, and is written exactly four
-  cycles later from its last stage.
-* A landing beat always writes its bank.
-* A release read starts only on a bank that holds no beat in the delay
-  register and has no hold write under way.
+=====  =====================  =====================
+cycle  release read (bank)    hold write of A (bank)
+=====  =====================  =====================
+R3     beat 0 (0)
+R4     beat 1 (1)             beat 0 (0)
+R5     beat 2 (0)             beat 1 (1)
+R6     beat 3 (1)             beat 2 (0)
+R7     next release beat 0    beat 3 (1)
+       (0)
+=====  =====================  =====================
 
-Because of the last rule, a release read of bank *p* that starts in cycle *X*
-sees no delayed beat of bank *p* that entered before *X*, and every beat that
-enters during the read entered at *X* or later and lands at *X* + 4 or later,
-after the read's last row. A landing beat thus never meets a read of its
-bank. One hold beat at most enters per cycle, since holds are four cycles
-apart, and one beat leaves per cycle, so the four stages never overflow and
-no write is lost. Two holds of one parity during a release show how this
-works. Hold *A* meets the read in its bank and waits, and hold *B* of the
-same parity follows four cycles later. Each beat of *B* then meets *A*'s
-beat that lands in the same cycle, enters the stage that beat has just
-left, and lands four cycles after it. The release of the next number of
-that parity waits until *B* has landed. This is the case that the large
-build's rule (the parked write wins the next cycle) was made for. Here the
-cost is a release that starts later, never a lost write.
+The read and the write are always in opposite banks, because they start an
+odd number of cycles apart, and the same holds for the next release. A
+release of *A* itself can start in R5 at the earliest, which reads beat *b*
+in R5 + *b*, one cycle after its write. A hold into a slot whose release
+has started writes each beat after the release has read it. No write waits
+and no delay register is needed. A release waits at most one cycle for its
+phase. ``make formal-hold_beat_buffer`` checks that a release returns each
+beat's last hold write before it, for 18 cycles from reset on a buffer of
+four slots (a bounded proof, not an unbounded one), and its bound checker
+asserts that no read and write meet in a bank. ``make unit-seq_replay``
+checks every delivered flit at the small build and fails unless some
+releases ran beside hold writes. In that test releases always found their
+phase, so no test reaches the wait.
 
-The same rules cover the two hold buffer faults found in the design review.
-A release never reads a slot whose hold write has not finished, because a
-hold under way or a delayed beat in the slot's bank holds the release back.
-This is the case of a resent flit that fills a gap while the next number is
-held: it is held too, and released once its last beat is written. The
-beats of a write that straddles two release windows wait only where they
-meet the read of their own bank, and land in the next window, which reads
-the other bank. A hold into a slot whose release has started belongs to the
-next flit of that slot, and its beats meet that release and land after it.
+A hold stores the window's first beat with the count and a release reads
+from it, but the FEC starts every window at beat 0, and the bank rule above
+depends on that: a hold write that started at a later beat could overtake a
+release of the same slot.
 
-The cost is 2,048 flops for the delay register and releases that can wait
-while holds of one parity come back to back. A release of the held backlog
-otherwise proceeds at one flit per window. ``make formal-hold_beat_buffer``
-checks that a release returns each beat's last hold write before it, for 18
-cycles from reset on a buffer of four slots (a bounded proof, not an
-unbounded one). ``make unit-seq_replay`` checks every delivered flit at the
-small build and fails unless some hold beats met a read and some met a
-landing beat.
+Lead beat
+~~~~~~~~~
 
-Known issue. A flit delivered on arrival whose first body word lies in beat
-1, 2 or 3 (leading padding) puts that word on ``m_rx`` in R7, R8 or R9
-instead of R6 (a finding of the design review). The fix we plan keeps the
-ports: the FEC corrects all four beats in R1 with four compare banks, keeps
-them in its beat registers, and starts the window at the first beat whose
-corrected words are not all zero, so the skipped beats hold only zero
-words. The sequencer, the hold buffer and the stored window already take
-windows that start past beat 0. The unpacker must then read a skipped beat
-as padding when no packet is open and as 16 zero body words when one is.
-The FEC part is not built yet.
+A flit whose beat 0 holds only padding would put its first body word on
+``m_rx`` in R7 to R9, so the FEC offers the first beat with a payload word
+in R2 beside beat 0. ``rgl_rx_beat_fec`` corrects all four beats in R1, one
+bank of compares per beat, from the syndromes as they complete, and writes
+the corrected beats back into its beat registers. Beat 0 goes to its output
+register from its bank and beats 1 to 3 follow from the registers. When the
+payload words of corrected beat 0 are all zero and a later beat has one
+that is not, the FEC sets ``m_lead_valid`` in R2 with ``m_lead_index`` (*k*)
+and ``m_lead_data``, beat *k* read from its register. Only words 0 to 58
+count, because words past the used-word count are zero by the placement
+rule, and words 59 to 63 of beat 3 hold the link payload, CRC and parity.
+Beat *k* leaves its register no earlier than the end of R2 + *k*, so the
+lead and the in-order beats both come from it.
+
+The sequencer passes the lead with a shown arrival and never with a
+release. The unpacker decides in R4, from its carry, whether to walk the
+lead beat (no packet open, so beats 0 to *k* - 1 are padding) or the
+in-order beats. ``make unit-fec`` checks the lead of about 300 flits a seed
+with leading zero beats, with and without correctable errors in them.
 
 Latency at every width
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -579,6 +586,10 @@ port                 dir    meaning
 ``m_beat_index``     out    index of the beat on ``m_beat_data``
 ``flit_count``       out    corrected used-word count, valid from R2 (with
                             beat 0) until the next flit's R2
+``m_lead_valid``     out    R2, beat 0's payload words are zero and beat
+                            ``m_lead_index`` is the first with one that is not
+``m_lead_index``     out    R2, the lead beat *k* (1 to 3)
+``m_lead_data``      out    R2, corrected beat *k*
 ``lp_valid``         out    R4, one pulse per flit
 ``good``             out    R4, the flit passed correction and the CRC
 ``lp``               out    R4, corrected link payload
@@ -596,22 +607,22 @@ cycle  work
 =====  =====================================================================
 <R1    beats 0 to 2 stored; per-class terms T0 and T1 and the CRC over 64
        bytes advance S0 = S0 + T0, S1 = S1 alpha^k + T1 and the CRC register
-R1     beat 3 completes S0, S1 and the CRC over bytes 192 to 241; beat 0 and
-       the link payload bytes are corrected; syndromes, the CRC XOR the
-       received field, and the corrected link payload registered
+R1     beat 3 completes S0, S1 and the CRC over bytes 192 to 241; all four
+       beats and the link payload bytes are corrected and the lead beat
+       found; syndromes, the CRC XOR the received field, the corrected link
+       payload and the corrected beats registered
 R2     alpha^k = S1/S0 through a log table, the code bound k < n, and the
-       uncorrectable cases (one syndrome zero, or k >= n); beat 1 corrected
+       uncorrectable cases (one syndrome zero, or k >= n)
 R3     the CRC check adds, for each corrected interleave, the term e(x)
        x^(8(249-p)) mod P of its value e at byte p (0 for parity bytes),
-       taken from a table by k; beat 2 corrected
-R4     ``good``, ``lp`` and the events registered; beat 3 corrected
+       taken from a table by k
+R4     ``good``, ``lp`` and the events registered
 =====  =====================================================================
 
 Correction compares alpha^d (alpha^D S0) with S1 for each of a beat's 64
 bytes, where D is the degree of the class's last byte in that beat and *d*
-the byte's distance from it. One bank of 64 compares therefore serves every
-beat, and it is free again before the next flit's R1, because a flit takes
-four beats. The depth is the same whether nothing or three bytes are
-corrected. A beat is held in its own register until its correction cycle,
-and at one beat per cycle the next flit's beat *b* arrives just after it is
-read.
+the byte's distance from it. Each beat has a bank of 64 compares with its
+own constants, so all four beats are corrected in R1, as the lead beat
+needs. The depth is the same whether nothing or three bytes are corrected.
+A beat is held in its own register, corrected from R1 on, until it leaves,
+and at one beat per cycle the next flit's beat *b* arrives just after.
