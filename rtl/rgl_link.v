@@ -164,20 +164,12 @@ module rgl_link #(
   wire                   sq_upk_valid;           // R2, a beat a cycle on the small build
   wire [RX_WORDS_BITS-1:0] sq_upk_words;
   wire [`RGL_BEAT_W-1:0] sq_upk_beat;
-  // lead beat of an arrival whose beat 0 is all zero, small build
-  wire                   sq_upk_lead_valid = 1'b0;
-  wire [`RGL_BEAT_W-1:0] sq_upk_lead_beat = {`RGL_BEAT_W{1'b0}};
-  wire [`RGL_BEAT_BITS-1:0] sq_upk_lead_words = {`RGL_BEAT_BITS{1'b0}};
   wire [`RGL_COUNT_W-1:0] sq_upk_count;
   wire                   sq_upk_deliver;         // R4, for the flit given at R2
-  wire                   sq_upk_lead_valid;      // R2, small build
+  // lead beat of an arrival whose beat 0 is all zero, small build
+  wire                   sq_upk_lead_valid;      // R2
   wire [`RGL_BEAT_W-1:0] sq_upk_lead_beat;
   wire [`RGL_BEAT_BITS-1:0] sq_upk_lead_words;
-  // not read until the unpacker takes the lead beat
-  // verilator lint_off UNUSEDSIGNAL
-  wire                   unused_upk_lead = sq_upk_lead_valid | (|sq_upk_lead_beat) |
-      (|sq_upk_lead_words);
-  // verilator lint_on UNUSEDSIGNAL
   wire [`RGL_SEQ_W-1:0]  sq_ack;
   wire                   sq_msg_valid;
   wire [`RGL_MSG_W-1:0]  sq_msg;
