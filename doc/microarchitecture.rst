@@ -260,62 +260,66 @@ question (``s_k`` is the share cycle of share *k*).
 * The packer places share *k* into a beat register of 16 words at word
   offset 4Wk mod 16. The register is cleared in the first share of each
   beat (*j* = 0), so words that are not placed stay zero. In T2 the packer
-  presents the register with ``pk_share``, ``pk_beat`` (the beat index) and
-  ``pk_beat_done`` (the share is the beat's last). The used-word count is
-  presented with the flit's last share, as on the large build.
+  presents the register with ``pk_share``, ``pk_beat`` (the beat index),
+  ``pk_beat_done`` (the share is the beat's last) and ``pk_beat_early``
+  (x1, where the beat is protected in T2). The used-word count is presented
+  with every share and is final from the link-payload share on.
 * The replay unit keeps four rows per flit in one single-port array of
   256 x 512 bits, row 4 x (sequence number mod 64) + *b*, and the flit's
-  used-word count in a 64-entry register file. In T2 of share *c* a
-  new-data slot writes beat *b* to its row, and a resend slot reads it. A
-  new-data slot writes its beats even if the flit ends as a NOP, because its
-  row is free (the slot was given to new data only then) and stays invalid.
-  Rows store no CRC or parity terms.
-* Every cycle is T2 of at most one share, and each completing share does
-  exactly one access, so one port suffices, also across a change of width.
-  The last write of a new flit (T2 of its last share) and the first read of
-  a following resend (T2 of that slot's first completing share) fall in
-  different cycles.
+  used-word count in a 64-entry register file. A new-data slot writes beat
+  *b* in T2 of share *c*. A resend slot reads it in T2 of share *c* at x4
+  and x2 and in T2 of share *c* - 1 at x1. A new-data slot writes its beats
+  even if the flit ends as a NOP, because its row is free (the slot was
+  given to new data only then) and stays invalid. Rows store no CRC or
+  parity terms.
+* Each cycle does at most one row access, also across a change of width.
+  Within a slot the accesses are one per completing share (or the share
+  before it). The last write of a new flit is in T2 of its last share, and
+  the first read of a following resend is in T2 of that slot's share 0 (x4),
+  1 (x2) or 2 (x1), which is a later cycle.
 * The side store keeps two flits, each as four beats in flops with a copy of
   the count. A selective resend decided from the queue copies each beat into
-  its side entry in T3 of share *c*, as it leaves the array. A resend decided
-  from a side entry selects beat *b* there in T3 and does no row access. A
-  later slot that reads the same entry reads beat *b* after it was copied,
-  because its share *c* comes later.
-* In T3 of share *c* tx protect takes the beat from its stage-3 copy of the
-  packer's register (new data, NOP, init) or from the replay unit (row or
-  side entry), inserts the link payload into beat 3 (beat bytes 44 to 49)
-  and presents it to ``rgl_tx_beat_protect``, whose output register holds
-  the protected beat in T4. At x4 and x2 the link-payload share is the
-  beat's last share, and the link payload assembled in its T3 goes straight
-  in. At x1 it is assembled in T3 of share 14, as on the large build, kept
-  one cycle, and inserted in T3 of share 15.
+  its side entry in the cycle it leaves the array. A resend decided from a
+  side entry takes beat *b* there in that same cycle and does no row access.
+  A later slot that reads the same entry reads beat *b* after it was copied,
+  because its shares come later.
+* A new flit's sequence number and payload flag reach T3 with its
+  link-payload share, where the count is final: the last share, or share 14
+  at x1.
+* Tx protect takes beat *b* into ``rgl_tx_beat_protect`` in T3 of share *c*
+  at x4 and x2, from its stage-3 copy of the packer's register (new data,
+  NOP, init) or from the replay unit (row or side entry). At x1 it takes the
+  beat in T2 of share *c*, from the packer's register or from the replay
+  unit, whose T3 output of share *c* - 1 falls in that cycle. Beat 3 takes
+  the link payload (beat bytes 44 to 49), which is assembled in T3 of the
+  link-payload share: share *c* itself at x4 and x2, and share 14 at x1,
+  whose T3 is the T2 of share 15. The protected beat is in the protect
+  unit's output register one cycle later.
 * The lane striper loads share *k* into ``phy_tx_data`` at the end of
-  ``s_k + 5`` (T6), so it leaves in T7. It takes the share from the beat
-  delayed by *d* = 4 - S + j cycles from T3 of share *c*: tap 0 is the T3
-  beat itself, tap 1 the protect unit's output register, and taps 2 and 3
-  two registers that shift every cycle. Tap *d* is read in ``s_c + 2 + d``
-  and then holds the beat of share *c* whatever the width of the next slot.
-  The width code, the tap and the share's part of the beat travel with each
-  share from T3 to T6, so the last shares of a flit keep their width when
-  the next slot changes it.
+  ``s_k + 5`` (T6), so it leaves in T7. Every share is taken from the
+  protected beat: tap 1 is the protect unit's output register and taps 2 to
+  4 are copies of it one to three cycles later, in registers that shift
+  every cycle. Tap *d* is read *d* - 1 cycles after the protected beat of
+  share *c* appears, so it holds that beat whatever the width of the next
+  slot. The width code, the tap and the share's part of the beat travel with
+  each share from T3 to T6, so the last shares of a flit keep their width
+  when the next slot changes it.
 
-=====  ====  ============  ===================================================
-width  S     taps          note
-=====  ====  ============  ===================================================
-x4     1     3             every beat from tap 3
-x2     2     2, 3          share 7 (CRC and parity) from tap 3
-x1     4     0, 1, 2, 3    share 4b from the unprotected T3 beat
-=====  ====  ============  ===================================================
+=====  ====  ==========  ===================================================
+width  S     taps        protected beat of share *c* appears in
+=====  ====  ==========  ===================================================
+x4     1     3           ``s_c + 3``
+x2     2     2, 3        ``s_c + 3``
+x1     4     1 to 4      ``s_c + 2``
+=====  ====  ==========  ===================================================
 
-No share leaves before its 64-byte beat is complete. At x1 the first share of
-a beat leaves one cycle after the beat is complete, which is before the
-protected beat exists, so it is taken from tap 0, the beat as it enters the
-protect unit with the link payload already in beat 3. That share never holds
-a CRC or parity byte (only share 15 does, from tap 3), and the protect unit
-changes no other byte, so the result is the same. Tx latency is therefore 7
-at every width: a packet accepted in T0 is placed in T1 and its share leaves
-in T7. The tables give share *k* of one slot, with ``s`` the slot's first
-share cycle.
+No share leaves before its 64-byte beat is complete and protected. Tx latency
+is therefore 7 at every width: a packet accepted in T0 is placed in T1 and its
+share leaves in T7. The protect stage takes one beat a cycle at most, also
+when the width changes between slots (x1 to x4: the last x1 beat in ``s``,
+the first x4 beat in ``s + 2``, with ``s`` the first share cycle of the x4
+slot). The tables give the shares of one slot, with ``s`` the slot's
+first share cycle.
 
 x4 (one beat per share):
 
@@ -339,6 +343,7 @@ cycle        work
 s + c + 1    T2 of share *c*, row write or read of beat *b*
 s + c + 2    T3, beat *b* complete; beat 3 takes the link payload
              (share 7); protect input
+s + c + 3    protected beat (tap 1)
 s + c + 4    share 2b loaded from tap 2
 s + c + 5    share 2b + 1 loaded from tap 3; share 2b on ``phy_tx_data``
 s + c + 6    share 2b + 1 on ``phy_tx_data``
@@ -349,22 +354,22 @@ x1 (share *k*, completing share *c* = 4b + 3):
 ===========  ==========================================================
 cycle        work
 ===========  ==========================================================
-s + 16       T3 of share 14, link payload assembled and kept, messages
-             taken
-s + c + 1    T2 of share *c*, row write or read of beat *b*
-s + c + 2    T3, beat *b* complete (beat 3 takes the kept link payload);
-             protect input; share 4b loaded from tap 0
-s + c + 3    share 4b + 1 loaded from tap 1
-s + c + 4    share 4b + 2 loaded from tap 2
-s + c + 5    share 4b + 3 loaded from tap 3
+s + c        T2 of share *c* - 1, row read of beat *b* (resend)
+s + c + 1    T2 of share *c*, row write of beat *b* (new); beat *b*
+             complete; protect input (beat 3 in ``s + 16``, the T3 of
+             share 14, takes the link payload assembled there)
+s + c + 2    protected beat (tap 1); share 4b loaded from tap 1
+s + c + 3    share 4b + 1 loaded from tap 2
+s + c + 4    share 4b + 2 loaded from tap 3
+s + c + 5    share 4b + 3 loaded from tap 4
 ===========  ==========================================================
 
 A selective or go-back-N resend follows the same cycles. The slot is decided
 in T1 of share 0 and its count is taken in T2 of share 0 from the count
-register file (or the side entry). Beat *b* is read from its row (or taken
-from the side entry) in T2 and T3 of share *c*, where a new beat would come
-from the stage-3 copy, and the link payload with a fresh acknowledgement is
-inserted and protected as for a new flit.
+register file (or the side entry). Beat *b* comes from its row or side entry
+in the cycle in which a new beat would come from the packer, and the link
+payload with a fresh acknowledgement is inserted and protected as for a new
+flit.
 
 Receive beats
 ~~~~~~~~~~~~~
@@ -444,10 +449,11 @@ with zeros in place of the parity, which leaves parity times x^2. The parity is
 that times x^253 (x^255 = 1 mod g). Both steps of beat 3 fall in its input
 cycle, so the protect stage is one register deep.
 
-For integration the beat enters in T3 of the share that completes it, from
-tx protect's stage-3 copy of the packer's beat register or from the replay
-unit, and ``m_beat_*`` in T4 is tap 1 of the lane striper. The link payload
-is in beat 3 by that beat's T3. Because a resent flit goes through the same
+For integration the beat enters in T3 of the share that completes it (T2 at
+x1), from tx protect's stage-3 copy of the packer's beat register (the
+packer's register at x1) or from the replay unit, and ``m_beat_data`` one
+cycle later is tap 1 of the lane striper. The link payload is in beat 3 by
+the cycle that beat enters. Because a resent flit goes through the same
 accumulation, the replay rows need not store CRC or parity terms.
 
 Receive

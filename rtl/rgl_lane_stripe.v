@@ -135,35 +135,37 @@ module rgl_lane_stripe #(
       // verilator lint_on UNUSEDSIGNAL
     end else begin : g_tx_beat
       // SHARE FRAMING, T3 TO T6
-      // Share j of a beat's S shares is loaded in T6 from the beat delayed 4 - S + j
-      // cycles from T3 of the beat's last share: tap 0 is the beat in T3, tap 1 the
-      // protected beat and taps 2 and 3 its copies one and two cycles later. The width
-      // travels with the share, so a width change between slots splits no flit.
+      // Share j of a beat is loaded in T6 from tap 3 (x4), 2 + j (x2) or 1 + j (x1): tap 1
+      // is the protected beat and taps 2 to 4 its copies one to three cycles later. A beat
+      // is protected in T3 of its last share at x4 and x2 and in T2 at x1, so each tap is
+      // read while it holds the share's own beat. The width travels with the share, so a
+      // width change between slots splits no flit.
       localparam STAGES = 3;  // T4 to T6
       wire [1:0] part_t3;
-      wire [1:0] tap_t3;
+      wire [2:0] tap_t3;
       reg [STAGES-1:0] valid_pipe_reg;
       reg [2*STAGES-1:0] part_pipe_reg;
-      reg [2*STAGES-1:0] tap_pipe_reg;
+      reg [3*STAGES-1:0] tap_pipe_reg;
       reg [`RGL_WIDTH_W*STAGES-1:0] width_pipe_reg;
       reg [PHY_BITS-1:0] tap2_reg;
       reg [PHY_BITS-1:0] tap3_reg;
+      reg [PHY_BITS-1:0] tap4_reg;
 
       assign part_t3 = (tx_width_t3_reg == `RGL_WIDTH_FULL) ? 2'd0 :
           (tx_width_t3_reg == `RGL_WIDTH_HALF) ? {1'b0, tx_share[0]} : tx_share[1:0];
-      assign tap_t3 = (tx_width_t3_reg == `RGL_WIDTH_FULL) ? 2'd3 :
-          (tx_width_t3_reg == `RGL_WIDTH_HALF) ? {1'b1, tx_share[0]} : tx_share[1:0];
+      assign tap_t3 = (tx_width_t3_reg == `RGL_WIDTH_FULL) ? 3'd3 :
+          (tx_width_t3_reg == `RGL_WIDTH_HALF) ? {2'b01, tx_share[0]} : {1'b0, tx_share[1:0]} + 3'd1;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           valid_pipe_reg <= {STAGES{1'b0}};
           part_pipe_reg  <= {2 * STAGES{1'b0}};
-          tap_pipe_reg   <= {2 * STAGES{1'b0}};
+          tap_pipe_reg   <= {3 * STAGES{1'b0}};
           width_pipe_reg <= {`RGL_WIDTH_W * STAGES{1'b0}};
         end else begin
           valid_pipe_reg <= {valid_pipe_reg[STAGES-2:0], tx_flit_valid};
           part_pipe_reg  <= {part_pipe_reg[2*STAGES-3:0], part_t3};
-          tap_pipe_reg   <= {tap_pipe_reg[2*STAGES-3:0], tap_t3};
+          tap_pipe_reg   <= {tap_pipe_reg[3*STAGES-4:0], tap_t3};
           width_pipe_reg <= {width_pipe_reg[`RGL_WIDTH_W*(STAGES-1)-1:0], tx_width_t3_reg};
         end
       end
@@ -171,20 +173,26 @@ module rgl_lane_stripe #(
       always @(posedge clk) begin
         tap2_reg <= tx_beat;
         tap3_reg <= tap2_reg;
+        tap4_reg <= tap3_reg;
       end
+
+      // Every share leaves from the protected beat.
+      // verilator lint_off UNUSEDSIGNAL
+      wire [PHY_BITS-1:0] unused_flit = tx_flit;
+      // verilator lint_on UNUSEDSIGNAL
 
       // SOURCE BEAT, T6
       wire [1:0] part_t6 = part_pipe_reg[2*STAGES-1-:2];
-      wire [1:0] tap_t6 = tap_pipe_reg[2*STAGES-1-:2];
+      wire [2:0] tap_t6 = tap_pipe_reg[3*STAGES-1-:3];
       wire [`RGL_WIDTH_W-1:0] width_t6 = width_pipe_reg[`RGL_WIDTH_W*STAGES-1-:`RGL_WIDTH_W];
       reg [PHY_BITS-1:0] source;
 
       always @(*) begin
         case (tap_t6)
-          2'd0: source = tx_flit;
-          2'd1: source = tx_beat;
-          2'd2: source = tap2_reg;
-          default: source = tap3_reg;
+          3'd1: source = tx_beat;
+          3'd2: source = tap2_reg;
+          3'd3: source = tap3_reg;
+          default: source = tap4_reg;
         endcase
       end
 

@@ -98,6 +98,7 @@ module rgl_link #(
   wire                   pk_flit_done;           // last share of a slot is in
   wire [`RGL_BEAT_W-1:0] pk_beat;                // small build, beat of the share
   wire                   pk_beat_done;           // small build, the share completes its beat
+  wire                   pk_beat_early;          // small build, x1: the beat is protected in T2
 
   // REPLAY
   wire                   rp_slot_new;            // slot given to new data
@@ -122,7 +123,7 @@ module rgl_link #(
   // TX PROTECT
   wire [63:0]            tp_pay_crc;             // T2, terms of the payload region
   wire [47:0]            tp_pay_parity;
-  wire [LANES*`RGL_LANE_BITS-1:0] tp_flit;       // T3, protected flit or unprotected beat
+  wire [LANES*`RGL_LANE_BITS-1:0] tp_flit;       // T3, protected flit (large build)
   wire [LANES*`RGL_LANE_BITS-1:0] tp_beat;       // small build, T4, protected beat
   wire                   tp_flit_valid;
   wire [3:0]             tp_share;
@@ -248,7 +249,8 @@ module rgl_link #(
       .share            (pk_share),
       .flit_done        (pk_flit_done),
       .beat             (pk_beat),
-      .beat_done        (pk_beat_done)
+      .beat_done        (pk_beat_done),
+      .beat_early       (pk_beat_early)
   );
 
   rgl_replay #(
@@ -274,6 +276,7 @@ module rgl_link #(
       .pk_flit_done     (pk_flit_done),
       .pk_beat          (pk_beat),
       .pk_beat_done     (pk_beat_done),
+      .pk_beat_early    (pk_beat_early),
       .pay_crc          (tp_pay_crc),
       .pay_parity       (tp_pay_parity),
       .rx_lp_valid      (fe_lp_valid),
@@ -310,6 +313,7 @@ module rgl_link #(
       .pk_flit_done     (pk_flit_done),
       .pk_beat          (pk_beat),
       .pk_beat_done     (pk_beat_done),
+      .pk_beat_early    (pk_beat_early),
       .pay_crc          (tp_pay_crc),
       .pay_parity       (tp_pay_parity),
       .rp_valid         (rp_out_valid),

@@ -30,6 +30,7 @@ module rgl_replay #(
     input wire                                                      pk_flit_done,
     input wire [                                   `RGL_BEAT_W-1:0] pk_beat,
     input wire                                                      pk_beat_done,
+    input wire                                                      pk_beat_early,
     input wire [                                              63:0] pay_crc,
     input wire [                                              47:0] pay_parity,
 
@@ -372,13 +373,15 @@ module rgl_replay #(
 
   // ROW ACCESS, T2
   // The large build writes or reads a whole flit in one share. The small
-  // build writes or reads beat b in the share that completes it, so each
-  // cycle does at most one access at every width.
+  // build writes beat b in T2 of the share that completes it and reads it
+  // there too, except at x1, where the beat is protected in T2 and is read in
+  // the share before. Each cycle then does at most one access at every width.
   wire t2_resend = t2_kind_reg == KIND_SEL || t2_kind_reg == KIND_GBN;
+  wire t2_read_share = pk_beat_early ? (pk_share[1:0] == 2'd2) : pk_beat_done;
   wire t2_read;
   wire t2_beat_write;
 
-  assign t2_read = t2_valid_reg & t2_resend & ~t2_side_reg & (SMALL ? pk_beat_done : t2_first_reg);
+  assign t2_read = t2_valid_reg & t2_resend & ~t2_side_reg & (SMALL ? t2_read_share : t2_first_reg);
   assign t2_beat_write = t2_valid_reg & (t2_kind_reg == KIND_NEW) & pk_share_valid & pk_beat_done &
       active & ~link_reset;
 
@@ -453,7 +456,7 @@ module rgl_replay #(
 
       // the beat framing of the small build
       // verilator lint_off UNUSEDSIGNAL
-      wire unused_beat = ^{pk_beat, pk_beat_done, t2_beat_write};
+      wire unused_beat = ^{pk_beat, pk_beat_done, pk_beat_early, t2_beat_write};
       // verilator lint_on UNUSEDSIGNAL
     end else begin : g_beat_rows
       // REPLAY ROWS, four beats per flit at row 4 x (seq mod 64) + beat

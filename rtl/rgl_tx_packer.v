@@ -42,7 +42,8 @@ module rgl_tx_packer #(
     output wire [                                               3:0] share,
     output wire                                                      flit_done,
     output wire [                                   `RGL_BEAT_W-1:0] beat,
-    output wire                                                      beat_done
+    output wire                                                      beat_done,
+    output wire                                                      beat_early
 );
 
   localparam SEGMENTS = LANES / 2;
@@ -94,6 +95,7 @@ module rgl_tx_packer #(
   reg                                 done_reg;
   reg     [          `RGL_BEAT_W-1:0] beat_reg;
   reg                                 beat_done_reg;
+  reg                                 beat_early_reg;  // x1, the beat is protected in T2
 
   // DATAPATH STATE
   reg     [SEGMENTS*SLOTS*WORD_W-1:0] stage_words_reg;
@@ -485,6 +487,7 @@ module rgl_tx_packer #(
       done_reg        <= 1'b0;
       beat_reg        <= {`RGL_BEAT_W{1'b0}};
       beat_done_reg   <= 1'b0;
+      beat_early_reg  <= 1'b0;
     end else begin
       client_open_reg <= open_now;
       drop_reg        <= link_reset ? open_now : (drop_reg & open_now);
@@ -496,6 +499,7 @@ module rgl_tx_packer #(
       done_reg        <= tx_run & tx_slot_end;
       beat_reg        <= beat_now;
       beat_done_reg   <= tx_run & beat_last;
+      beat_early_reg  <= SMALL && tx_width == `RGL_WIDTH_QUARTER;
 
       if (link_reset) begin
         queue_count_reg <= {QW{1'b0}};
@@ -531,5 +535,6 @@ module rgl_tx_packer #(
   assign flit_done = done_reg;
   assign beat = beat_reg;
   assign beat_done = beat_done_reg;
+  assign beat_early = beat_early_reg;
 
 endmodule

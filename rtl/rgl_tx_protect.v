@@ -17,6 +17,7 @@ module rgl_tx_protect #(
     input  wire                                                      pk_flit_done,
     input  wire [                                   `RGL_BEAT_W-1:0] pk_beat,
     input  wire                                                      pk_beat_done,
+    input  wire                                                      pk_beat_early,
     output wire [                                              63:0] pay_crc,
     output wire [                                              47:0] pay_parity,
 
@@ -268,37 +269,41 @@ module rgl_tx_protect #(
 
       // the beat framing of the small build
       // verilator lint_off UNUSEDSIGNAL
-      wire unused_beat = ^{pk_beat, pk_beat_done};
+      wire unused_beat = ^{pk_beat, pk_beat_done, pk_beat_early};
       // verilator lint_on UNUSEDSIGNAL
     end else begin : g_beat
-      // BEAT FRAMING, T3
-      reg [`RGL_BEAT_W-1:0] beat_reg;
-      reg beat_done_reg;
+      // BEAT INTO THE PROTECT UNIT
+      // At x4 and x2 a beat is taken in T3 of the share that completes it, from the
+      // stage-3 copy or the replay unit. At x1 it is taken in T2 of that share, from the
+      // packer's register or from the replay unit, which read it a share earlier. Beat 3
+      // takes the link payload, which is assembled in T3 of the link-payload share: the
+      // last share at x4 and x2, and share 14 at x1, whose T3 is the T2 of share 15.
+      reg  [   `RGL_BEAT_W-1:0] beat_reg;
+      reg                       beat_done_reg;
+      reg                       beat_early_reg;
+      wire                      early_valid = pk_share_valid & pk_beat_done & pk_beat_early;
+      wire                      late_valid = rp_valid & beat_done_reg & ~beat_early_reg;
+      wire [`RGL_BEAT_BITS-1:0] early_words = rp_resend ? rp_words : pk_flit_words;
+      wire [   `RGL_BEAT_W-1:0] beat_index = early_valid ? pk_beat : beat_reg;
+      reg  [`RGL_BEAT_BITS-1:0] beat_in;
 
       always @(posedge clk) begin
         beat_reg <= pk_beat;
       end
 
       always @(posedge clk) begin
-        if (!rst_n) beat_done_reg <= 1'b0;
-        else beat_done_reg <= pk_share_valid & pk_beat_done;
-      end
-
-      // LINK PAYLOAD INTO BEAT 3
-      // At x1 the link payload is built in share 14 and beat 3 is complete only in
-      // share 15, so the link payload waits one cycle in a register.
-      reg  [     `RGL_LP_W-1:0] lp_hold_reg;
-      wire [     `RGL_LP_W-1:0] lp_beat = split_last ? lp_hold_reg : lp;
-      wire                      beat_last = beat_reg == LAST_BEAT;
-      reg  [`RGL_BEAT_BITS-1:0] beat_in;
-
-      always @(posedge clk) begin
-        if (rp_valid && split_share) lp_hold_reg <= lp;
+        if (!rst_n) begin
+          beat_done_reg  <= 1'b0;
+          beat_early_reg <= 1'b0;
+        end else begin
+          beat_done_reg  <= pk_share_valid & pk_beat_done;
+          beat_early_reg <= pk_beat_early;
+        end
       end
 
       always @(*) begin
-        beat_in = words;
-        if (beat_last) beat_in[8*BEAT_LP_BYTE+:`RGL_LP_W] = lp_beat;
+        beat_in = early_valid ? early_words : words;
+        if (beat_index == LAST_BEAT) beat_in[8*BEAT_LP_BYTE+:`RGL_LP_W] = lp;
       end
 
       // CRC AND PARITY, BEAT BY BEAT
@@ -308,8 +313,8 @@ module rgl_tx_protect #(
           .clk         (clk),
           .rst_n       (rst_n),
           .s_beat_data (beat_in),
-          .s_beat_valid(rp_valid & beat_done_reg),
-          .s_beat_index(beat_reg),
+          .s_beat_valid(early_valid | late_valid),
+          .s_beat_index(beat_index),
           .m_beat_data (protected_beat),
           // the striper carries each share's framing itself
           // verilator lint_off PINCONNECTEMPTY
@@ -318,12 +323,13 @@ module rgl_tx_protect #(
           // verilator lint_on PINCONNECTEMPTY
       );
 
-      // BEAT, T3
-      assign flit = beat_in;
+      // Every share of the small build leaves from the protected beat.
+      assign flit = {LANES * `RGL_LANE_BITS{1'b0}};
 
-      // Terms of the large build, which rows of the small build do not keep.
+      // Terms of the large build, which rows of the small build do not keep, and the
+      // split share, which the link payload of the small build does not wait for.
       // verilator lint_off UNUSEDSIGNAL
-      wire unused_terms = ^{crc_term, parity_term};
+      wire unused_terms = ^{crc_term, parity_term, split_last};
       // verilator lint_on UNUSEDSIGNAL
     end
   endgenerate

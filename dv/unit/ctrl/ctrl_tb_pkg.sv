@@ -615,11 +615,13 @@ package ctrl_tb_pkg;
         if (LARGE) begin
           vif.tx_flit = t3_flit.data;
         end else begin
-          // beat of the share at T3; the beat protect unit is stood in for by the
-          // register of the beat completed in its last share
+          // The beat protect unit is stood in for by a register of the beat, loaded in T3
+          // of the share that completes it, or in T2 of that share at x1.
           int beat = h.share >> h.code;
-          vif.tx_flit = t3_flit.data[512*beat+:512];
-          if ((h.share & ((1 << h.code) - 1)) == (1 << h.code) - 1) protected_next = vif.tx_flit;
+          int part = h.share & ((1 << h.code) - 1);
+          vif.tx_flit = '0;
+          if (part == (1 << h.code) - (h.code == 2 ? 2 : 1))
+            protected_next = t3_flit.data[512*beat+:512];
         end
         vif.tx_flit_valid = 1;
         vif.tx_flit_share = 4'(h.share);

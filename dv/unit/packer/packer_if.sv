@@ -39,5 +39,6 @@ interface packer_if #(
   logic                    flit_done;
   logic [             1:0] beat;
   logic                    beat_done;
+  logic                    beat_early;
 
 endinterface

@@ -219,6 +219,7 @@ package packer_tb_pkg;
     int p_count;
     int p_beat = 0;  // beat of the last share, small build
     bit p_beat_done;
+    bit p_beat_early;  // x1 on the small build
     bit [31:0] p_flit[PAY];
 
     int stat_closes = 0;
@@ -286,6 +287,7 @@ package packer_tb_pkg;
       p_share = share_idx;
       p_done = run && slot_end;
       p_beat_done = 1'b0;
+      p_beat_early = SMALL && width == 2;
       if (SMALL && run) begin
         int span = (4 * LANES) >> width;
         p_beat = (span * share_idx) / BEAT_WORDS;
@@ -564,6 +566,8 @@ package packer_tb_pkg;
             fail($sformatf("beat %0d, expected %0d", vif.beat, md.p_beat));
           if (vif.beat_done !== md.p_beat_done)
             fail($sformatf("beat_done %0b, expected %0b", vif.beat_done, md.p_beat_done));
+          if (vif.beat_early !== md.p_beat_early)
+            fail($sformatf("beat_early %0b, expected %0b", vif.beat_early, md.p_beat_early));
           // the beat register holds the flit words of the last share's beat, zero past the payload
           for (int i = 0; i < BEAT_WORDS; i++) begin
             int fw = BEAT_WORDS * md.p_beat + i;

@@ -43,7 +43,8 @@ module tb;
       .share         (bus.share),
       .flit_done     (bus.flit_done),
       .beat          (bus.beat),
-      .beat_done     (bus.beat_done)
+      .beat_done     (bus.beat_done),
+      .beat_early    (bus.beat_early)
   );
 
   env tb_env;

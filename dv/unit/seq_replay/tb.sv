@@ -43,6 +43,7 @@ module tb;
   logic pk_valid;
   logic [`RGL_BEAT_W-1:0] pk_beat;
   logic pk_beat_done;
+  logic pk_beat_early;
   logic [63:0] pk_crc;
   logic [47:0] pk_parity;
   logic a_lp_valid;
@@ -100,6 +101,7 @@ module tb;
       .pk_flit_done   (pk_valid && share_t2 == last_share),
       .pk_beat        (pk_beat),
       .pk_beat_done   (pk_beat_done),
+      .pk_beat_early  (pk_beat_early),
       .pay_crc        (pk_crc),
       .pay_parity     (pk_parity),
       .rx_lp_valid    (a_lp_valid),
@@ -206,6 +208,7 @@ module tb;
     pk_parity = '0;
     pk_beat = '0;
     pk_beat_done = 1'b0;
+    pk_beat_early = SMALL && beat_shares == 4;
     padded_t2 = '0;
     if (SMALL) begin
       pk_beat = `RGL_BEAT_W'(share_t2 / beat_shares);
@@ -287,9 +290,14 @@ module tb;
       t3_crc   <= pk_crc;
       t3_beat_done <= pk_beat_done;
       t3_beat <= pk_beat;
-      if (SMALL && out_valid && t3_beat_done) begin
-        t3_assembly[`RGL_BEAT_BITS*t3_beat+:`RGL_BEAT_BITS] =
-            `RGL_BEAT_BITS'(out_resend ? out_words : t3_words);
+      // At x1 a resent beat comes from the rows one share before the share that
+      // completes it.
+      if (SMALL && out_valid && out_resend &&
+          (beat_shares == 4 ? share_t3 % 4 == 2 : t3_beat_done)) begin
+        t3_assembly[`RGL_BEAT_BITS*t3_beat+:`RGL_BEAT_BITS] = `RGL_BEAT_BITS'(out_words);
+      end
+      if (SMALL && out_valid && !out_resend && t3_beat_done) begin
+        t3_assembly[`RGL_BEAT_BITS*t3_beat+:`RGL_BEAT_BITS] = `RGL_BEAT_BITS'(t3_words);
       end
       if (out_valid && share_t3 == lp_share) begin
         lp_payload = out_payload;
