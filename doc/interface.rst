@@ -851,12 +851,6 @@ ends see the PHY retrain and restart their framing, and the reset end sends
 init flits. The partner, still active, receives a good init flit after
 non-init flits and goes down. Both ends then init and become active again.
 
-Packets across a link down. A link down loses packets but never reorders or
-duplicates them. For each direction, the packets delivered before the
-sender's link down are a leading run of those it accepted before it, no
-packet accepted before it is delivered after it, and every packet accepted
-after both ends are active again is delivered.
-
 Retraining. The block asks for retraining when the replay limit is reached,
 when software writes ``CONTROL`` bit 0, and after reset. Retraining (a fall of
 ``phy_ready`` while active, for any cause, including a lane drop) loses
@@ -864,6 +858,54 @@ whatever is in the channel. Framing restarts on both paths as described under
 PHY lanes, the width returns to full, and a pending L0p change is cancelled.
 Sequence, replay, hold and credit state are kept, and the transmitter resumes
 with a go-back-N from the oldest unacknowledged flit.
+
+Link down under traffic
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A link down loses packets but never reorders, duplicates or corrupts them.
+We call the time from a block's entering active to its leaving active (or
+its reset) a session of that block. The end that goes down first ends its
+session at once. The partner stays active, sending and receiving as usual,
+until it leaves active in turn, normally on the first good init flit it
+receives. For each direction, with the sender's session in question, the
+clients see the following.
+
+* Sender's ``s_tx``. Every packet accepted while the sender is active
+  belongs to its session. When it leaves active, every
+  ``s_tx_credit_ready`` flag clears. The rest of a packet open on ``s_tx``
+  is accepted and dropped (see Leaving active), and no other beat is
+  accepted until the next session's flags are set.
+* Delivered packets. The packets of one session that the receiver delivers
+  are a leading run of the packets accepted in that session, each once, in
+  order and intact. The packets after the run are lost, and none of them is
+  delivered later, in that session or in another. A packet of one session is
+  never delivered after a packet of a later session.
+* Late delivery. A packet whose flits left before the sender went down can
+  still be delivered after that, from the channel, the hold buffer or the
+  receive ring, while the receiver is active. Nothing that was accepted before
+  the receiver leaves active is delivered after it, because the receiver
+  discards its flits and ring at once.
+* Abort. A packet open on ``m_rx`` when the receiver leaves active ends with
+  end and abort set. It is the packet after the last one delivered of its
+  session, and it is lost. A packet that the sender's client was still
+  handing over when the sender went down is lost too. Its first words may
+  have left in flits before, and if the receiver has started it on ``m_rx``
+  it ends with abort.
+* Credits. On entering active both ends restart their counts. The sender's
+  consumed counts and limits are zero, the receiver's limits are its pool
+  sizes, and its ring is empty. The flags rise once the first credit updates
+  of the new session have arrived. Because the receiver's limits restart
+  from its pool sizes, the client must not pulse ``m_rx_np_done`` for a
+  request of an earlier session once the new session has started. It drops
+  the releases it still owes when the receiver leaves active (``INT_STATUS``
+  bit 1).
+* Every packet accepted once both ends are active again is delivered, unless
+  the link goes down again before it is.
+
+Retraining alone loses no packet. A link down during a replay, a go-back-N or
+an L0p change follows the same rules: the resends and held flits of the old
+session are discarded with it, and the width in force is kept as described
+under L0p.
 
 
 Replay and sequencing

@@ -35,6 +35,7 @@ class rgl_env;
   longint             gap_start        [2];
   localparam int TX_GAP_GRACE = 16;
   int link_downs_seen;
+  bit link_up_prev[2] = '{1, 1};
   int switches_seen[2];
 
   function new(virtual rgl_port_if va, virtual rgl_port_if vb);
@@ -282,6 +283,12 @@ class rgl_env;
           break;
         end
       end
+    end
+
+    // a fall of phy_link_up stops the receiver at once
+    for (int i = 0; i < 2; i++) begin
+      if (link_up_prev[i] && vif[i].phy_link_up !== 1'b1 && rst_drv[i]) model.phy_link_lost(i, n);
+      link_up_prev[i] = vif[i].phy_link_up === 1'b1;
     end
 
     // receive side: beats this cycle on phy_rx

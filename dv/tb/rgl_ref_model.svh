@@ -30,6 +30,23 @@ class rgl_ref_model;
   rgl_packet exp_q[2][$];
   int last_tx_id[2];
 
+  // SESSIONS ACROSS A LINK DOWN
+  // A session of a sender runs from its entering active to its leaving
+  // active or reset. The packets of a session that reach the far m_rx are a
+  // leading run of those accepted in it, so once one is lost no later one of
+  // that session may arrive. Nothing accepted before the receiver left
+  // active may leave its m_rx afterwards, except an abort.
+  int tx_session[2];  // by sending instance
+  int lost_session[2] = '{-1, -1};  // by direction: newest session with a loss
+  longint left_active_at[2] = '{-1, -1};  // by instance: last leave or reset seen
+  // A fall of phy_link_up takes the receiver down at once. Flits of the
+  // direction arriving after it are discarded, and those delivered in the
+  // last LINK_CUT_MARGIN cycles before it may or may not have been counted.
+  localparam int LINK_CUT_MARGIN = 8;
+  bit rx_cut[2];  // by direction
+  longint rx_recent[2][$];  // cycles of the last in-order deliveries
+  int st_rx_payload_maybe[2];
+
   // flit contents by sequence number, for the receive side
   rgl_packet fi_pkt[2][TB_SEQ_MOD];
   int fi_off[2][TB_SEQ_MOD];
@@ -236,6 +253,8 @@ class rgl_ref_model;
 
   // instance i enters reset
   function void instance_reset(int i);
+    tx_session[i]++;
+    left_active_at[i] = rgl_report::now;
     clear_queue(i);
     framing_restart(i, "reset");
     echo_v[i] = 0;
@@ -255,10 +274,31 @@ class rgl_ref_model;
   // the transmitter of direction d left the active state
   function void link_down(int d);
     st_link_downs[d]++;
+    tx_session[d]++;
+    left_active_at[d] = rgl_report::now;
     clear_queue(d);
     tx_state[d] = TXS_INIT;
     for (int k = 0; k < 2; k++) mark_droppable(k);
     rgl_report::info($sformatf("%s left the active state (init flits on phy_tx)", inst(d)));
+  endfunction
+
+  // phy_link_up of instance i fell in cycle cyc, while it may be active
+  function void phy_link_lost(int i, longint cyc);
+    int d, n;
+    d = 1 - i;
+    if (tx_state[i] != TXS_ACTIVE || rx_cut[d]) return;
+    rx_cut[d] = 1;
+    n = 0;
+    foreach (rx_recent[d][k]) if (rx_recent[d][k] >= cyc - LINK_CUT_MARGIN) n++;
+    st_rx_payload[d] -= n;
+    st_rx_payload_maybe[d] += n;
+    rgl_report::info($sformatf(
+                     "phy_link_up of %s fell, %0d flits delivered just before are uncertain",
+                     inst(
+                         i
+                     ),
+                     n
+                     ));
   endfunction
 
   function void enter_active(int d, longint cyc);
@@ -281,6 +321,7 @@ class rgl_ref_model;
     cb_lim[d].delete();
     tx_next_seq[d] = 0;
     rx_exp_seq[1-d] = 0;
+    rx_cut[1-d] = 0;
     rx_unsync[1-d] = 0;
     last_delivered[1-d] = null;
     last_resend_seq[d] = -1;
@@ -304,7 +345,7 @@ class rgl_ref_model;
       p = txp[d].started_q[k];
       p.droppable = recovering[d] || tx_state[d] != TXS_ACTIVE;
       p.prev_id = last_tx_id[d];
-      p.epoch = st_link_downs[d];
+      p.epoch = tx_session[d];
       last_tx_id[d] = p.id;
       exp_q[d].push_back(p);
       st_accepted_pkts[d]++;
@@ -998,7 +1039,7 @@ class rgl_ref_model;
       end
     end
     if (lp.count == 0 || lp.count > TB_PAY_WORDS) return;
-    if (tx_state[r] != TXS_ACTIVE || rx_unsync[d]) return;
+    if (tx_state[r] != TXS_ACTIVE || rx_unsync[d] || rx_cut[d]) return;
     if (strict && lp.seq != rx_exp_seq[d])
       rgl_report::error(
           $sformatf(
@@ -1066,6 +1107,8 @@ class rgl_ref_model;
   endfunction
 
   function void rx_deliver(int d, int s, longint cyc, bit on_arrival, bit corrected);
+    rx_recent[d].push_back(cyc);
+    if (rx_recent[d].size() > 4 * LINK_CUT_MARGIN) void'(rx_recent[d].pop_front());
     rx_exp_seq[d] = (rx_exp_seq[d] + 1) % TB_SEQ_MOD;
     st_rx_payload[d]++;
     st_rx_payload_since_reset[d]++;
@@ -1091,6 +1134,7 @@ class rgl_ref_model;
         st_aborts[d]++;
         void'(exp_q[d].pop_front());
         st_dropped[d]++;
+        lost_session[d] = e.epoch;
         if (!e.droppable)
           rgl_report::error($sformatf("%s: abort of %s, which must be delivered", who, e.describe()
                             ));
@@ -1098,10 +1142,19 @@ class rgl_ref_model;
       end
       if (same(e, rp)) begin
         void'(exp_q[d].pop_front());
-        if (e.epoch != st_link_downs[d])
-          rgl_report::error(
-              $sformatf(
-              "%s: %s was delivered after its sender left the active state", who, e.describe()));
+        if (e.epoch <= lost_session[d])
+          rgl_report::error($sformatf(
+                            "%s: %s was delivered after an earlier packet of its session was lost",
+                            who,
+                            e.describe()
+                            ));
+        if (e.t0 < left_active_at[1-d])
+          rgl_report::error($sformatf(
+                            "%s: %s was delivered after the receiver left the active state in cycle %0d",
+                            who,
+                            e.describe(),
+                            left_active_at[1-d]
+                            ));
         st_delivered[d]++;
         if (!e.droppable) st_after_recovery[d]++;
         rx_latency(d, e, rp, cyc);
@@ -1125,6 +1178,7 @@ class rgl_ref_model;
       end
       void'(exp_q[d].pop_front());
       st_dropped[d]++;
+      lost_session[d] = e.epoch;
     end
     if (!rp.aborted)
       rgl_report::error(

@@ -79,7 +79,7 @@ class rgl_packet;
   longint word_cycle[];  // receive: cycle each body word left m_rx
   longint word_appear[];  // receive: first cycle its beat was on m_rx
   int word_pos[];  // receive: segment * 8 + word in its beat
-  int epoch;  // sender's link downs before its start
+  int epoch;  // sender's session when it started
   int chk_off[$];  // Rx latency checks of flits starting in it
   longint chk_r0[$];
   int chk_seq[$];

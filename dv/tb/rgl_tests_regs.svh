@@ -319,8 +319,10 @@ endfunction
 
 // events the model cannot place on either side of the block's decision: an
 // expected flit that arrives at the end of a release backlog may or may not
-// go through its hold slot
+// go through its hold slot, and a flit delivered just before a fall of
+// phy_link_up may or may not be counted
 function longint rg_model_maybe(int i, int k);
+  if (k == `RGL_CNT_RX_FLITS) return model.st_rx_payload_maybe[1-i];
   return k == `RGL_CNT_HELD ? model.st_rx_slot_maybe[1-i] : 0;
 endfunction
 
@@ -861,21 +863,13 @@ task test_regs_retrain();
            rg_trk.predicted_retrains[0]
            ));
 
-  // fall of phy_link_up at B, on an idle link: the reference model places a
-  // link down by the first init flit on phy_tx, so a packet still leaving
-  // m_rx then, or a flit arriving in the cycles before, is not placed exactly
+  // fall of phy_link_up at B under traffic, with flits of both directions
+  // left in the channel
   rg_sources(1);
   wait_cycles(400);
-  rg_sources(0);
-  rg_wait_quiet(100);
-  // the lost link carries nothing in either direction while phy_link_up is low
   phy.set_link_up(1, 0);
   rgl_report::info("phy_link_up of B falls");
-  for (int k = 0; k < 40; k++) begin
-    @(negedge vif[0].clk);
-    phy.ch[0].flush();
-    phy.ch[1].flush();
-  end
+  wait_cycles(40);
   phy.set_link_up(1, 1);
   rgl_report::info("phy_link_up of B rises");
   wait_link(20000, "a fall of phy_link_up at B");
