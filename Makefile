@@ -24,8 +24,23 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   l0p_index_wrap l0p_during_replay l0p_retrain_mid l0p_latency \
   regs_map regs_counters regs_retrain regs_interrupts regs_collisions regs_init_epoch \
   credits_update_loss cover_init_link_lost cover_flag_wait_drop cover_sel_queue_full \
-  cover_crossing_same_width
+  cover_crossing_same_width \
+  ring_drain_arrival \
+  link_down_traffic \
+  link_down_replay \
+  link_down_gbn \
+  link_down_l0p \
+  retrain_random \
+  link_loss_mid_flit \
+  three_gaps_lost_nak \
+  soak_1e2
 TOP_SEED ?= 1
+# RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
+# macros and their simulation models in dv/models
+RAM_MACROS ?= 0
+ifeq ($(RAM_MACROS),1)
+TB_LIST = dv/tb/tb_macros.f
+endif
 
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail

@@ -212,6 +212,51 @@ yet, and known means that it runs and fails for a listed known issue.
        the exact Tx latency and 40 flits at the exact Rx latency per width
        and direction
      - passes
+   * - ring_drain_arrival
+     - the receive ring emptied around a flit's arrival. Each round builds a
+       backlog with ``m_rx_ready`` low, stops the sources, releases
+       ``m_rx_ready`` and starts the sources again a fixed time later, the
+       release swept over 31 cycles so that the last backlog word leaves in
+       R0 - 1, R0 and R0 + 1 of the first new flit (each case required in
+       each direction). Every flit's latency rule and every packet checked.
+     - passes
+   * - link_down_traffic
+     - random falls of ``phy_link_up`` at A, B or both (1 to 200 cycles,
+       with and without the channel emptied) under saturating traffic both
+       ways. The scoreboard follows the rule of link down under traffic
+       (leading run per session, no delivery after the receiver left active,
+       every packet of the next session delivered), ``LINK_DOWNS`` of each
+       end equals the exits from active seen on ``phy_tx``, one per fall
+     - passes
+   * - link_down_replay, link_down_gbn, link_down_l0p
+     - the same, with the fall while the receiver holds flits behind a lost
+       one, during a go-back-N (``HOLD_ROOM`` 511) once its resends have
+       started, and in each phase of an L0p change (after the request, the
+       ack, the announcement, the switch). Traffic checked after each
+       recovery
+     - see the README
+   * - retrain_random
+     - falls of ``phy_link_up`` and software retrains at random points,
+       some retrains while the link comes back, with uncorrectable flits at
+       1E-3 both ways under saturating traffic
+     - see the README
+   * - link_loss_mid_flit
+     - ``phy_link_up`` of A falls between two beats of a flit at each
+       reduced width (x8, x4, x2; small build x2, x1), on an idle and on a
+       busy link, with the channel losing every beat while it is low. The
+       link must come back and carry traffic.
+     - known
+   * - three_gaps_lost_nak
+     - three flits of A four numbers apart lost at once, and B's selective
+       nak of the second lost too. Every packet once and in order, every
+       counter, and A's NOP flits sent while words wait (rows full) at most
+       ``REPLAY_TIMER`` plus one round trip in a row
+     - passes
+   * - soak_1e2
+     - uncorrectable flits at 1E-2 both ways under saturating traffic for at
+       least 2,000 new flits each way, every check on. The goodput against an
+       error-free window is printed (no target).
+     - passes
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx
@@ -289,6 +334,12 @@ Cover points
        flit and on a non-init flit, an init flit ignored while active, link
        loss in init and in active, the init time-out, a partner reset seen as
        an init flit (``rgl_cover_flow_control``)
+   * - link down under traffic
+     - printed by the tests, not bound to the RTL: a fall of ``phy_link_up``
+       while the receiver holds flits, during a go-back-N, in each L0p phase
+       and between two beats of a flit at each reduced width, an abort on
+       ``m_rx`` after a fall, and the last backlog word of the receive ring
+       taken in R0 - 1, R0 and R0 + 1 of an arriving flit
    * - registers
      - reads and writes, a write with partial strobes, ``PSLVERR`` on a read
        and on a write, the interrupt raised and cleared, an ``INT_STATUS`` bit

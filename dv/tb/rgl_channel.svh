@@ -68,10 +68,13 @@ class rgl_channel;
     TGT_PFX,
     TGT_LP,
     TGT_BURST3,
-    TGT_L0P     // flit whose message is an L0p message with op tgt_seq
+    TGT_L0P,    // flit whose message is an L0p message with op tgt_seq
+    TGT_SEQS,   // payload flits whose sequence numbers are in tgt_list
+    TGT_NAK_OF  // flit whose message is a selective nak of tgt_seq
   } tgt_e;
   tgt_e tgt_mode = TGT_NONE;
   int tgt_seq;
+  int tgt_list[$];
   int tgt_left;
   bit tx_mid;  // set by the env for the beat being pushed
   int tx_pfx = -1;  // set by the env: word of the first prefix in a new flit
@@ -438,6 +441,17 @@ class rgl_channel;
         TGT_L0P:
         hit = lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_L0P &&
             lp.msg[`RGL_L0P_OP] == 3'(tgt_seq);
+        TGT_SEQS:
+        if (lp.count != 0 && lp.count <= TB_PAY_WORDS)
+          foreach (tgt_list[k])
+          if (tgt_list[k] == lp.seq) begin
+            hit = 1;
+            tgt_list.delete(k);
+            break;
+          end
+        TGT_NAK_OF:
+        hit = lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK &&
+            !lp.msg[`RGL_NAK_GBN] && lp.msg[`RGL_NAK_SEQ] == 10'(tgt_seq);
         default: hit = 0;
       endcase
       last_ack = lp.ack;

@@ -36,6 +36,7 @@ class rgl_env;
   localparam int TX_GAP_GRACE = 16;
   int link_downs_seen;
   bit link_up_prev[2] = '{1, 1};
+  longint link_lost_at = -1000;  // last fall of phy_link_up at either end
   int switches_seen[2];
 
   function new(virtual rgl_port_if va, virtual rgl_port_if vb);
@@ -146,7 +147,8 @@ class rgl_env;
   function bit link_quiet();
     return !model.recovering[0] && !model.recovering[1] &&
         model.tx_state[0] == TXS_ACTIVE && model.tx_state[1] == TXS_ACTIVE &&
-        now > last_reset_cycle + 50;
+        now > last_reset_cycle + 50 && now > link_lost_at + 8 &&
+        vif[0].phy_link_up === 1'b1 && vif[1].phy_link_up === 1'b1;
   endfunction
 
   function void port_checks(int i);
@@ -287,7 +289,10 @@ class rgl_env;
 
     // a fall of phy_link_up stops the receiver at once
     for (int i = 0; i < 2; i++) begin
-      if (link_up_prev[i] && vif[i].phy_link_up !== 1'b1 && rst_drv[i]) model.phy_link_lost(i, n);
+      if (link_up_prev[i] && vif[i].phy_link_up !== 1'b1 && rst_drv[i]) begin
+        model.phy_link_lost(i, n);
+        link_lost_at = n;
+      end
       link_up_prev[i] = vif[i].phy_link_up === 1'b1;
     end
 

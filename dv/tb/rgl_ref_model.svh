@@ -180,6 +180,10 @@ class rgl_ref_model;
   int st_rx_good_active_since_reset[2];  // good non-init flits while active
   int st_rx_checked[2];
   int st_rx_skipped[2];
+  // flits by the cycle, from R0 - 8 to R8, in which the last body word
+  // before them was taken from m_rx; from R6 on they queue behind it
+  localparam int DRAIN_SPAN = 8;
+  int st_rx_drain_at[2][2*DRAIN_SPAN+1];
   int st_delivered[2];
   int st_dropped[2];
   int st_after_recovery[2];
@@ -1216,6 +1220,8 @@ class rgl_ref_model;
                last_delivered[d].word_cycle.size() != 0)
         t_prev = last_delivered[d].word_cycle[last_delivered[d].word_cycle.size()-1];
       else known = 0;
+      if (known && t_prev >= r0 - DRAIN_SPAN && t_prev <= r0 + DRAIN_SPAN)
+        st_rx_drain_at[d][t_prev-r0+DRAIN_SPAN]++;
       // delivered on arrival: every earlier body word taken before R6
       if (known && t_prev < r0 + TB_RX_LATENCY) begin
         if (t_first != r0 + TB_RX_LATENCY || rp.word_pos[off] != 0)

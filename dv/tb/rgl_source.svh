@@ -365,6 +365,8 @@ class rgl_source;
       return;
     end
     flags = vif.s_tx_credit_ready;
+    // a link exit clears every flag, and the beat then waits for new ones
+    if (!link_quiet) p_flags = p_flags & flags;
     if (link_quiet && ((p_classes & p_flags & ~flags) != 0))
       rgl_report::error($sformatf(
                         "%s: credit flag of class set %b dropped while a beat that starts it waits (flags %b)",

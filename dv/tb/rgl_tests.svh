@@ -77,6 +77,15 @@ class rgl_tests extends rgl_env;
       "cover_flag_wait_drop": test_cover_flag_wait_drop();
       "cover_sel_queue_full": test_cover_sel_queue_full();
       "cover_crossing_same_width": test_cover_crossing_same_width();
+      "ring_drain_arrival": test_ring_drain_arrival();
+      "link_down_traffic": test_link_down_traffic();
+      "link_down_replay": test_link_down_replay();
+      "link_down_gbn": test_link_down_gbn();
+      "link_down_l0p": test_link_down_l0p();
+      "retrain_random": test_retrain_random();
+      "link_loss_mid_flit": test_link_loss_mid_flit();
+      "three_gaps_lost_nak": test_three_gaps_lost_nak();
+      "soak_1e2": test_soak_1e2();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -402,4 +411,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_regs.svh"
   `include "rgl_tests_l0p.svh"
   `include "rgl_tests_cover.svh"
+  `include "rgl_tests_linkdown.svh"
 endclass

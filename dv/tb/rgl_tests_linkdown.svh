@@ -1,0 +1,565 @@
+// LINK DOWN, RING DRAIN AND SOAK TESTS
+// Included into class rgl_tests. The link-down tests follow the rules of the
+// interface specification, link state, link down under traffic: the
+// scoreboard takes the packets of each session as a leading run, refuses a
+// delivery after the receiver left active, and requires every packet
+// accepted once both ends are active again.
+
+int ld_events;  // falls of phy_link_up made by the test
+int ld_retrains;  // software retrain requests made by the test
+
+function int ld_plusarg_int(string name, int dflt);
+  int v;
+  if ($value$plusargs({name, "=%d"}, v)) return v;
+  return dflt;
+endfunction
+
+function string ld_who(int which);
+  return which == 2 ? "A and B" : rgl_ref_model::inst(which);
+endfunction
+
+// phy_link_up low for k cycles at A (0), B (1) or both (2); with flush the
+// channel loses every beat while it is low
+task ld_drop(int which, int k, bit flush);
+  for (int i = 0; i < 2; i++) if (which == i || which == 2) phy.set_link_up(i, 0);
+  ld_events++;
+  rgl_report::info($sformatf(
+                   "phy_link_up of %s falls for %0d cycles%s",
+                   ld_who(
+                       which
+                   ),
+                   k,
+                   flush ? ", channel emptied meanwhile" : ""
+                   ));
+  for (int n = 0; n < k; n++) begin
+    @(negedge vif[0].clk);
+    if (flush) begin
+      phy.ch[0].flush();
+      phy.ch[1].flush();
+    end
+  end
+  phy.set_link_up(0, 1);
+  phy.set_link_up(1, 1);
+  wait_cycles(1);
+endtask
+
+// a random fall: end, length and channel loss drawn from the seed
+task ld_drop_random(int max_len = 200);
+  ld_drop($urandom_range(0, 2), $urandom_range(1, max_len), $urandom_range(0, 1));
+endtask
+
+// software retrain request from instance i
+task ld_retrain(int i);
+  ld_retrains++;
+  rgl_report::info($sformatf("%s writes CONTROL to retrain", rgl_ref_model::inst(i)));
+  write_reg(i, `RGL_REG_CONTROL, 32'h1);
+endtask
+
+// the link comes back and carries at least n more packets each way
+task ld_recover(string what, int n);
+  int base[2];
+  longint deadline;
+  wait_link(20000, what);
+  base[0]  = model.st_delivered[0];
+  base[1]  = model.st_delivered[1];
+  deadline = now + 20000;
+  while (model.st_delivered[0] < base[0] + n || model.st_delivered[1] < base[1] + n) begin
+    if (now > deadline)
+      finish($sformatf(
+             "%s: only %0d and %0d packets delivered after the link came back, %0d each expected",
+             what,
+             model.st_delivered[0] - base[0],
+             model.st_delivered[1] - base[1],
+             n
+             ));
+    wait_cycles(1);
+  end
+endtask
+
+// End of a link-down test: errors off, a last batch of packets delivered
+// in full, and LINK_DOWNS of each end equal to the model's count of its
+// exits from active. Each fall made by the test takes both ends down once,
+// the end that lost phy_link_up at once and its partner on the first init
+// flit it receives.
+task ld_end(int extra);
+  int unsigned v;
+  int base[2];
+  err_stop_errors();
+  base[0] = model.st_delivered[0];
+  base[1] = model.st_delivered[1];
+  for (int k = 0; k < 2; k++) src[k].max_packets = src[k].generated + extra;
+  run_traffic(max_cycles);
+  drain(20000);
+  wait_cycles(300);
+  for (int i = 0; i < 2; i++) begin
+    read_counter(i, `RGL_CNT_LINK_DOWNS, v);
+    if (v != model.st_link_downs[i])
+      rgl_report::error($sformatf(
+                        "%s: LINK_DOWNS reads %0d, the model saw %0d exits from active on phy_tx",
+                        rgl_ref_model::inst(
+                            i
+                        ),
+                        v,
+                        model.st_link_downs[i]
+                        ));
+    if (model.st_link_downs[i] != ld_events)
+      rgl_report::error($sformatf(
+                        "%s left active %0d times for %0d falls of phy_link_up",
+                        rgl_ref_model::inst(
+                            i
+                        ),
+                        model.st_link_downs[i],
+                        ld_events
+                        ));
+    expect_reg(i, `RGL_REG_STATUS, 32'h3, `RGL_LINK_ACTIVE, "STATUS link state at the end");
+  end
+  for (int d = 0; d < 2; d++)
+    if (model.st_delivered[d] - base[d] < extra / 2)
+      rgl_report::error($sformatf(
+                        "direction %0d: only %0d packets delivered in the last batch of %0d",
+                        d,
+                        model.st_delivered[d] - base[d],
+                        extra
+                        ));
+  $display(
+      "RESULT link down: %0d falls of phy_link_up, %0d software retrains; A to B delivered %0d dropped %0d aborts %0d; B to A delivered %0d dropped %0d aborts %0d",
+      ld_events, ld_retrains, model.st_delivered[0], model.st_dropped[0], model.st_aborts[0],
+      model.st_delivered[1], model.st_dropped[1], model.st_aborts[1]);
+endtask
+
+task ld_start(int seed_base, int delay);
+  if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 40000;
+  err_bring_up(delay, seed_base);
+  model.strict = 0;
+endtask
+
+// LINK DOWN UNDER SATURATING TRAFFIC
+// Random falls of phy_link_up at A, B or both, of 1 to 200 cycles, with and
+// without the channel emptied, under saturating traffic of every length in
+// both directions, the clients taking m_rx under light backpressure.
+task test_link_down_traffic();
+  int rounds;
+  rounds = ld_plusarg_int("rounds", 6);
+  ld_start(1201, ld_plusarg_int("delay", $urandom_range(8, 90)));
+  set_traffic(0, 0, 1, 256, 95, -1);
+  src[0].enable = 1;
+  src[1].enable = 1;
+  wait_cycles(300);
+  for (int r = 0; r < rounds; r++) begin
+    wait_cycles($urandom_range(50, 1200));
+    ld_drop_random();
+    ld_recover($sformatf("link down %0d", r), 30);
+  end
+  ld_end(200);
+endtask
+
+// LINK DOWN DURING A REPLAY
+// A payload flit of a random direction is lost, and the link goes down
+// while the receiver holds the flits behind it or the resend is in flight.
+task test_link_down_replay();
+  int rounds, d, s, hits[2], in_replay, delay;
+  rounds = ld_plusarg_int("rounds", 5);
+  delay  = ld_plusarg_int("delay", $urandom_range(20, 60));
+  ld_start(1301, delay);
+  err_saturate(8, 256);
+  wait_cycles(300);
+  in_replay = 0;
+  for (int r = 0; r < rounds; r++) begin
+    wait_cycles($urandom_range(100, 600));
+    d = $urandom_range(0, 1);
+    s = (model.tx_next_seq[d] + 10) % TB_SEQ_MOD;
+    phy.ch[d].target(rgl_channel::TGT_SEQ, 1, s);
+    err_wait_hits(d, hits[d] + 1, 2000, $sformatf("loss of flit %0d", s));
+    hits[d]++;
+    // the gap is open at the receiver from one channel delay on
+    wait_cycles(delay + 4 + $urandom_range(0, 2 * delay + 10));
+    if (model.rx_held_n[d] != 0) in_replay++;
+    rgl_report::info($sformatf(
+                     "link down %0d: flit %0d of %s lost, %0d flits held at the receiver",
+                     r,
+                     s,
+                     rgl_ref_model::inst(
+                         d
+                     ),
+                     model.rx_held_n[d]
+                     ));
+    ld_drop_random(120);
+    ld_recover($sformatf("link down %0d during a replay", r), 30);
+  end
+  if (in_replay == 0)
+    rgl_report::error($sformatf(
+                      "case not reached: no link down of %0d came while the receiver held flits",
+                      rounds
+                      ));
+  ld_end(200);
+endtask
+
+// LINK DOWN DURING A GO-BACK-N
+// HOLD_ROOM above the slot count at both ends, so that every loss is
+// recovered by go-back-N; the link goes down once the go-back-N resends
+// have started on phy_tx.
+task test_link_down_gbn();
+  int rounds, d, s, hits[2], n0;
+  longint deadline;
+  rounds = ld_plusarg_int("rounds", 5);
+  ld_start(1401, ld_plusarg_int("delay", $urandom_range(20, 60)));
+  write_reg(0, `RGL_REG_HOLD_ROOM, 511);
+  write_reg(1, `RGL_REG_HOLD_ROOM, 511);
+  err_saturate(8, 256);
+  wait_cycles(300);
+  for (int r = 0; r < rounds; r++) begin
+    wait_cycles($urandom_range(100, 600));
+    d  = $urandom_range(0, 1);
+    s  = (model.tx_next_seq[d] + 10) % TB_SEQ_MOD;
+    n0 = model.st_tx_resend[d];
+    phy.ch[d].target(rgl_channel::TGT_SEQ, 1, s);
+    err_wait_hits(d, hits[d] + 1, 2000, $sformatf("loss of flit %0d", s));
+    hits[d]++;
+    deadline = now + 2000;
+    while (model.st_tx_resend[d] == n0) begin
+      if (now > deadline) finish($sformatf("no go-back-N resend after the loss of flit %0d", s));
+      wait_cycles(1);
+    end
+    wait_cycles($urandom_range(0, 24));
+    rgl_report::info($sformatf(
+                     "link down %0d: %0d flits of %s resent in its go-back-N so far",
+                     r,
+                     model.st_tx_resend[d] - n0,
+                     rgl_ref_model::inst(
+                         d
+                     )
+                     ));
+    ld_drop_random(120);
+    ld_recover($sformatf("link down %0d during a go-back-N", r), 30);
+  end
+  ld_end(200);
+endtask
+
+// LINK DOWN DURING AN L0P CHANGE
+// A change is requested by a random end, and the link goes down right after
+// the request, after the partner's ack, after the first announcement, or
+// just after the switch. The width in force afterwards is what the
+// specification gives for a link exit (the model follows each direction's
+// width from the announcements and echoes); traffic must flow at it.
+task test_link_down_l0p();
+  int rounds, req, code, phase, k, k_ann;
+  bit [31:0] v;
+  bit e;
+  longint deadline;
+  rounds = ld_plusarg_int("rounds", 8);
+  ld_start(1501, ld_plusarg_int("delay", $urandom_range(8, 60)));
+  err_saturate(8, 256);
+  wait_cycles(300);
+  for (int r = 0; r < rounds; r++) begin
+    wait_cycles($urandom_range(100, 400));
+    req = $urandom_range(0, 1);
+    apb_read(req, `RGL_REG_STATUS, v, e);
+    code = $urandom_range(0, TB_NARROWEST - 1);
+    if (code >= v[4:3]) code++;
+    phase = r % 4;
+    k = model.l0p_sent[1-req].size();
+    k_ann = model.l0p_sent[0].size();
+    l0p_request(req, code, 0);
+    deadline = now + 3000;
+    case (phase)
+      0: wait_cycles($urandom_range(0, 30));
+      1: begin
+        while (l0p_find_sent(1 - req, `RGL_L0P_OP_ACK, k) < 0 && now < deadline) wait_cycles(1);
+        wait_cycles($urandom_range(0, 20));
+      end
+      2: begin
+        while (l0p_find_sent(0, `RGL_L0P_OP_ANNOUNCE, k_ann) < 0 && now < deadline)
+        wait_cycles(1);
+        wait_cycles($urandom_range(0, 200));
+      end
+      default: begin
+        while (!l0p_both_at(code) && now < deadline) wait_cycles(1);
+        wait_cycles($urandom_range(0, 8));
+      end
+    endcase
+    if (now >= deadline)
+      rgl_report::error($sformatf(
+                        "case not reached: L0p change %0d to %s by %s did not reach phase %0d",
+                        r,
+                        l0p_x(
+                            code
+                        ),
+                        rgl_ref_model::inst(
+                            req
+                        ),
+                        phase
+                        ));
+    rgl_report::info($sformatf(
+                     "link down %0d in phase %0d of a change to %s by %s (A at x%0d, B at x%0d)",
+                     r,
+                     phase,
+                     l0p_x(
+                         code
+                     ),
+                     rgl_ref_model::inst(
+                         req
+                     ),
+                     model.tx_w[0],
+                     model.tx_w[1]
+                     ));
+    ld_drop_random(120);
+    ld_recover($sformatf("link down %0d during an L0p change", r), 30);
+    l0p_width_table($sformatf("after link down %0d", r));
+    // the width controls settle before the next request
+    wait_cycles(1200);
+  end
+  ld_end(200);
+endtask
+
+// RETRAINING AND LINK DOWNS AT RANDOM POINTS
+// Uncorrectable flits at 1E-3 both ways under saturating traffic, and at
+// random points a fall of phy_link_up or a software retrain from either end,
+// sometimes a retrain while the link is still coming back from a fall.
+task test_retrain_random();
+  int rounds, kind;
+  rounds = ld_plusarg_int("rounds", 10);
+  ld_start(1601, ld_plusarg_int("delay", $urandom_range(8, 90)));
+  for (int d = 0; d < 2; d++) phy.ch[d].uncorr_rate = 1.0e-3;
+  err_saturate(1, 256);
+  wait_cycles(300);
+  for (int r = 0; r < rounds; r++) begin
+    wait_cycles($urandom_range(50, 900));
+    kind = $urandom_range(0, 2);
+    if (kind == 0) ld_retrain($urandom_range(0, 1));
+    else begin
+      ld_drop_random();
+      if (kind == 2) begin
+        wait_cycles($urandom_range(0, 100));
+        ld_retrain($urandom_range(0, 1));
+      end
+    end
+    ld_recover($sformatf("event %0d", r), 30);
+  end
+  ld_end(200);
+endtask
+
+// LINK LOSS IN THE MIDDLE OF A FLIT
+// At each reduced width, phy_link_up of A falls while A is between two
+// beats of a flit and the channel loses every beat while it is low, first
+// on an idle link and then under saturating traffic. The link must come
+// back and carry traffic.
+task test_link_loss_mid_flit();
+  int code, beats;
+  longint deadline;
+  ld_start(1701, ld_plusarg_int("delay", $urandom_range(8, 40)));
+  for (code = 1; code <= TB_NARROWEST; code++) begin
+    beats = tb_beats_of(code);
+    err_saturate(8, 256);
+    l0p_change($urandom_range(0, 1), code, $sformatf("change to %s", l0p_x(code)));
+    for (int busy = 0; busy < 2; busy++) begin
+      if (!busy) cv_quiet(20000);
+      else begin
+        err_saturate(8, 256);
+        wait_cycles(300);
+      end
+      // between two beats of a flit on phy_tx of A
+      deadline = now + 2000;
+      while (!(model.tx_b[0] == beats / 2 && model.tx_w[0] == tb_lanes_of(code))) begin
+        if (now > deadline) finish($sformatf("no flit of A at %s seen", l0p_x(code)));
+        wait_cycles(1);
+      end
+      rgl_report::info($sformatf(
+                       "at %s, %s link: phy_link_up of A falls after beat %0d of %0d",
+                       l0p_x(
+                           code
+                       ),
+                       busy ? "a busy" : "an idle",
+                       beats / 2 - 1,
+                       beats
+                       ));
+      ld_drop(0, $urandom_range(3, 40), 1);
+      err_saturate(8, 256);
+      ld_recover($sformatf("link loss mid-flit at %s, %s link", l0p_x(code), busy ? "busy" : "idle"),
+                 30);
+    end
+  end
+  ld_end(200);
+endtask
+
+// RECEIVE RING DRAINED AS A FLIT ARRIVES
+// Each round builds a backlog in both receive rings: the clients hold
+// m_rx_ready low while 16 cycles of packets of 8 to 12 words go out, and
+// the sources stop. From round cycle 0 the backlog is complete. The sources
+// start again in round cycle RESTART, so that the first new flit arrives
+// (R0) about 5 cycles plus the channel delay later (Tx latency), and each
+// client releases m_rx_ready so that its ring empties near R0. How the
+// backlog is cut into beats is the block's choice (interface
+// specification, receive handshake), so the time the ring takes to empty
+// after the release is measured at m_rx in a first round, and the release
+// is then swept over 21 cycles around R0 less that time. The last backlog
+// word thus leaves in R0 - 1, R0 and R0 + 1 of the first new flit, and each
+// of the three must be seen in each direction. Every flit's latency rule
+// and every packet are checked throughout.
+task rd_backlog(int delay);
+  for (int i = 0; i < 2; i++) begin
+    snk[i].always_ready = 0;
+    snk[i].ready_pct = 0;
+  end
+  src[0].enable = 1;
+  src[1].enable = 1;
+  wait_cycles(16);
+  src[0].enable = 0;
+  src[1].enable = 0;
+  while (!src[0].idle() || !src[1].idle()) wait_cycles(1);
+  wait_cycles(delay + TB_TX_LATENCY + 2 * tb_beats_of(0) + 8);
+endtask
+
+task test_ring_drain_arrival();
+  int delay, restart, drain_time[2], beats[2];
+  longint t0, r0, release_at[2], last_beat[2];
+  delay = ld_plusarg_int("delay", 20);
+  bring_up(delay);
+  set_traffic(0, 0, 8, 12, 100, -1);
+  src[0].enable = 1;
+  src[1].enable = 1;
+  wait_cycles(200);
+
+  // time to empty a backlog, seen at m_rx
+  rd_backlog(delay);
+  t0 = now;
+  for (int i = 0; i < 2; i++) begin
+    snk[i].always_ready = 1;
+    beats[i] = snk[i].beats;
+    last_beat[i] = t0;
+  end
+  while (now < t0 + 400) begin
+    wait_cycles(1);
+    for (int i = 0; i < 2; i++)
+    if (snk[i].beats != beats[i]) begin
+      beats[i] = snk[i].beats;
+      last_beat[i] = now;
+    end
+  end
+  for (int i = 0; i < 2; i++) drain_time[i] = int'(last_beat[i] - t0);
+  restart = (drain_time[0] > drain_time[1] ? drain_time[0] : drain_time[1]) + 20;
+  rgl_report::info($sformatf(
+                   "backlog of 16 cycles emptied %0d (A) and %0d (B) cycles after m_rx_ready rose",
+                   drain_time[0],
+                   drain_time[1]
+                   ));
+
+  for (int x = -10; x <= 10; x++) begin
+    rd_backlog(delay);
+    t0 = now;
+    r0 = t0 + restart + TB_TX_LATENCY + 1 + delay + tb_beats_of(0) - 1;
+    for (int i = 0; i < 2; i++) release_at[i] = r0 - drain_time[i] + x;
+    while (now < t0 + restart || !snk[0].always_ready || !snk[1].always_ready) begin
+      for (int i = 0; i < 2; i++) if (now >= release_at[i]) snk[i].always_ready = 1;
+      if (now >= t0 + restart) begin
+        src[0].enable = 1;
+        src[1].enable = 1;
+      end
+      wait_cycles(1);
+    end
+    src[0].enable = 1;
+    src[1].enable = 1;
+    wait_cycles(delay + 120);
+  end
+  drain(20000);
+  for (int d = 0; d < 2; d++) begin
+    string l;
+    l = "";
+    for (int x = 0; x <= 2 * rgl_ref_model::DRAIN_SPAN; x++)
+    l = {l, $sformatf(" %0d", model.st_rx_drain_at[d][x])};
+    $display(
+        "RESULT ring drain %s: flits by the cycle the last earlier word was taken, R0-%0d to R0+%0d:%s; %0d flits at exact Rx latency",
+        d ? "B to A" : "A to B", rgl_ref_model::DRAIN_SPAN, rgl_ref_model::DRAIN_SPAN, l,
+        model.st_rx_checked[d]);
+    for (int x = -1; x <= 1; x++)
+      if (model.st_rx_drain_at[d][x+rgl_ref_model::DRAIN_SPAN] == 0)
+        rgl_report::error($sformatf(
+                          "direction %0d: no flit arrived with the ring emptied in R0%s",
+                          d,
+                          x == 0 ? "" : x < 0 ? " - 1" : " + 1"
+                          ));
+  end
+  end_checks();
+endtask
+
+// THREE GAPS, THE NAK OF THE SECOND LOST
+// Three payload flits of A a few numbers apart are made uncorrectable, and
+// the flit of B that carries the selective nak of the second is corrupted
+// too. Every packet must arrive once and in order, and A's replay rows may
+// stay full (NOP flits while words wait) for no longer than the replay timer
+// plus one round trip.
+task test_three_gaps_lost_nak();
+  int s, delay, run, longest, last_full;
+  longint deadline;
+  delay = ld_plusarg_int("delay", 40);
+  err_bring_up(delay, 1801);
+  err_saturate(8, 256);
+  wait_cycles(400);
+  s = (model.tx_next_seq[0] + 20) % TB_SEQ_MOD;
+  phy.ch[0].tgt_list = '{s, (s + 4) % TB_SEQ_MOD, (s + 8) % TB_SEQ_MOD};
+  phy.ch[0].target(rgl_channel::TGT_SEQS, 3);
+  phy.ch[1].target(rgl_channel::TGT_NAK_OF, 1, (s + 4) % TB_SEQ_MOD);
+  rgl_report::info($sformatf("flits %0d, %0d and %0d of A lost, and the nak of %0d", s,
+                             (s + 4) % TB_SEQ_MOD, (s + 8) % TB_SEQ_MOD, (s + 4) % TB_SEQ_MOD));
+  err_wait_hits(0, 3, 2000, "three gaps");
+  err_wait_hits(1, 1, 2000, "nak of the second gap");
+  // longest run of NOP flits of A sent while its words waited
+  run = 0;
+  longest = 0;
+  last_full = model.st_nop_window_full[0];
+  deadline = now + 4000;
+  while (now < deadline) begin
+    wait_cycles(1);
+    if (model.st_nop_window_full[0] != last_full) run++;
+    else run = 0;
+    last_full = model.st_nop_window_full[0];
+    if (run > longest) longest = run;
+  end
+  $display("RESULT three gaps: A sent NOPs with words waiting for at most %0d cycles in a row",
+           longest);
+  if (longest > `RGL_DEF_REPLAY_TIMER + 2 * delay + 2 * (TB_TX_LATENCY + 4) + 16)
+    rgl_report::error($sformatf(
+                      "A's rows stayed full for %0d cycles, more than the replay timer %0d plus one round trip",
+                      longest,
+                      `RGL_DEF_REPLAY_TIMER
+                      ));
+  err_finish_traffic(200, max_cycles);
+  err_end_checks();
+  err_expect(model.st_tx_naks[1] > model.st_rx_naks[0], "the nak of the second gap was not lost");
+endtask
+
+// SOAK AT 1E-2 UNCORRECTABLE FLITS
+// Saturating traffic both ways, an error-free window, then uncorrectable
+// flits at 1E-2 both ways until each direction has sent at least 2,000 new
+// flits, every check on. The goodput against the error-free window is
+// printed; there is no target at this rate.
+task test_soak_1e2();
+  int window, base_new[2];
+  longint w0[2], w1[2], t1;
+  real clean[2], noisy[2];
+  if (!$value$plusargs("window=%d", window)) window = 1500;
+  err_bring_up(ld_plusarg_int("delay", 80), 1901);
+  err_saturate(8, 256);
+  wait_cycles(500);
+  for (int d = 0; d < 2; d++) w0[d] = snk[1-d].words;
+  wait_cycles(window);
+  for (int d = 0; d < 2; d++) clean[d] = real'(snk[1-d].words - w0[d]) / window;
+  for (int d = 0; d < 2; d++) begin
+    phy.ch[d].uncorr_rate = 1.0e-2;
+    base_new[d] = model.st_tx_new[d];
+    w1[d] = snk[1-d].words;
+  end
+  t1 = now;
+  while (model.st_tx_new[0] - base_new[0] < 2000 || model.st_tx_new[1] - base_new[1] < 2000) begin
+    if (now > t1 + 30000) finish("fewer than 2,000 new flits each way in 30,000 cycles at 1E-2");
+    wait_cycles(1);
+  end
+  for (int d = 0; d < 2; d++) noisy[d] = real'(snk[1-d].words - w1[d]) / (now - t1);
+  for (int d = 0; d < 2; d++)
+    $display(
+        "GOODPUT %0.4f %s at 1E-2 uncorrectable flits (%0.3f body words/cycle over %0d cycles, %0d new flits, %0d bad; %0.3f error-free)",
+        noisy[d] / clean[d], d ? "B to A" : "A to B", noisy[d], now - t1,
+        model.st_tx_new[d] - base_new[d], model.st_rx_bad[d], clean[d]);
+  err_stop_errors();
+  err_finish_traffic(0, 30000);
+  err_end_checks(0);
+endtask

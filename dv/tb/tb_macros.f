@@ -1,0 +1,4 @@
++define+RGL_USE_MACROS
+dv/models/fakeram7_256x256.v
+dv/models/fakeram7_64x256.v
+-f dv/tb/tb.f
