@@ -33,7 +33,8 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   retrain_random \
   link_loss_mid_flit \
   three_gaps_lost_nak \
-  soak_1e2
+  soak_1e2 \
+  rx_rate_after_stall
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
 # macros and their simulation models in dv/models

@@ -228,17 +228,28 @@ yet, and known means that it runs and fails for a listed known issue.
        every packet of the next session delivered), ``LINK_DOWNS`` of each
        end equals the exits from active seen on ``phy_tx``, one per fall
      - passes
-   * - link_down_replay, link_down_gbn, link_down_l0p
-     - the same, with the fall while the receiver holds flits behind a lost
-       one, during a go-back-N (``HOLD_ROOM`` 511) once its resends have
-       started, and in each phase of an L0p change (after the request, the
-       ack, the announcement, the switch). Traffic checked after each
+   * - link_down_gbn
+     - the same, with the fall during a go-back-N (``HOLD_ROOM`` 511) once
+       its resends have started on ``phy_tx``. Traffic checked after each
        recovery
-     - see the README
+     - passes
+   * - link_down_replay
+     - the same, with the fall while the receiver holds flits behind a lost
+       one or the resend is in flight
+     - known
+   * - link_down_l0p
+     - the same, with the fall in each phase of an L0p change (after the
+       request, the partner's ack, the first announcement, the switch)
+     - known
    * - retrain_random
      - falls of ``phy_link_up`` and software retrains at random points,
        some retrains while the link comes back, with uncorrectable flits at
        1E-3 both ways under saturating traffic
+     - known
+   * - rx_rate_after_stall
+     - saturating traffic of 10-word bodies, ``m_rx_ready`` low for 40
+       cycles, then the body words taken per cycle over 3,000 cycles against
+       a window before the stall (the Rx rate holds without limit of time)
      - see the README
    * - link_loss_mid_flit
      - ``phy_link_up`` of A falls between two beats of a flit at each

@@ -292,6 +292,8 @@ class rgl_ref_model;
     d = 1 - i;
     if (tx_state[i] != TXS_ACTIVE || rx_cut[d]) return;
     rx_cut[d] = 1;
+    // the end leaves active now, before its first init flit shows
+    for (int k = 0; k < 2; k++) mark_droppable(k);
     n = 0;
     foreach (rx_recent[d][k]) if (rx_recent[d][k] >= cyc - LINK_CUT_MARGIN) n++;
     st_rx_payload[d] -= n;

@@ -86,6 +86,7 @@ class rgl_tests extends rgl_env;
       "link_loss_mid_flit": test_link_loss_mid_flit();
       "three_gaps_lost_nak": test_three_gaps_lost_nak();
       "soak_1e2": test_soak_1e2();
+      "rx_rate_after_stall": test_rx_rate_after_stall();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");

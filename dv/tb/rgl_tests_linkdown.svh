@@ -155,7 +155,8 @@ endtask
 
 // LINK DOWN DURING A REPLAY
 // A payload flit of a random direction is lost, and the link goes down
-// while the receiver holds the flits behind it or the resend is in flight.
+// while the receiver holds the flits behind it or the resend is in flight
+// (every third round a software retrain instead).
 task test_link_down_replay();
   int rounds, d, s, hits[2], in_replay, delay;
   rounds = ld_plusarg_int("rounds", 5);
@@ -183,7 +184,9 @@ task test_link_down_replay();
                      ),
                      model.rx_held_n[d]
                      ));
-    ld_drop_random(120);
+    // every third round a software retrain instead
+    if (r % 3 == 2) ld_retrain($urandom_range(0, 1));
+    else ld_drop_random(120);
     ld_recover($sformatf("link down %0d during a replay", r), 30);
   end
   if (in_replay == 0)
@@ -197,7 +200,7 @@ endtask
 // LINK DOWN DURING A GO-BACK-N
 // HOLD_ROOM above the slot count at both ends, so that every loss is
 // recovered by go-back-N; the link goes down once the go-back-N resends
-// have started on phy_tx.
+// have started on phy_tx (every third round a software retrain instead).
 task test_link_down_gbn();
   int rounds, d, s, hits[2], n0;
   longint deadline;
@@ -229,7 +232,9 @@ task test_link_down_gbn();
                          d
                      )
                      ));
-    ld_drop_random(120);
+    // every third round a software retrain instead
+    if (r % 3 == 2) ld_retrain($urandom_range(0, 1));
+    else ld_drop_random(120);
     ld_recover($sformatf("link down %0d during a go-back-N", r), 30);
   end
   ld_end(200);
@@ -238,7 +243,8 @@ endtask
 // LINK DOWN DURING AN L0P CHANGE
 // A change is requested by a random end, and the link goes down right after
 // the request, after the partner's ack, after the first announcement, or
-// just after the switch. The width in force afterwards is what the
+// just after the switch (every third round a software retrain instead).
+// The width in force afterwards is what the
 // specification gives for a link exit (the model follows each direction's
 // width from the announcements and echoes); traffic must flow at it.
 task test_link_down_l0p();
@@ -302,7 +308,9 @@ task test_link_down_l0p();
                      model.tx_w[0],
                      model.tx_w[1]
                      ));
-    ld_drop_random(120);
+    // every third round a software retrain instead
+    if (r % 3 == 2) ld_retrain($urandom_range(0, 1));
+    else ld_drop_random(120);
     ld_recover($sformatf("link down %0d during an L0p change", r), 30);
     l0p_width_table($sformatf("after link down %0d", r));
     // the width controls settle before the next request
@@ -349,14 +357,13 @@ task test_link_loss_mid_flit();
   ld_start(1701, ld_plusarg_int("delay", $urandom_range(8, 40)));
   for (code = 1; code <= TB_NARROWEST; code++) begin
     beats = tb_beats_of(code);
-    err_saturate(8, 256);
-    l0p_change($urandom_range(0, 1), code, $sformatf("change to %s", l0p_x(code)));
     for (int busy = 0; busy < 2; busy++) begin
+      // a retrain after the last loss returns the link to full width
+      err_saturate(8, 256);
+      if (!l0p_both_at(code))
+        l0p_change($urandom_range(0, 1), code, $sformatf("change to %s", l0p_x(code)));
       if (!busy) cv_quiet(20000);
-      else begin
-        err_saturate(8, 256);
-        wait_cycles(300);
-      end
+      else wait_cycles(300);
       // between two beats of a flit on phy_tx of A
       deadline = now + 2000;
       while (!(model.tx_b[0] == beats / 2 && model.tx_w[0] == tb_lanes_of(code))) begin
@@ -383,7 +390,7 @@ endtask
 
 // RECEIVE RING DRAINED AS A FLIT ARRIVES
 // Each round builds a backlog in both receive rings: the clients hold
-// m_rx_ready low while 16 cycles of packets of 8 to 12 words go out, and
+// m_rx_ready low while 16 cycles of packets of 10 words go out, and
 // the sources stop. From round cycle 0 the backlog is complete. The sources
 // start again in round cycle RESTART, so that the first new flit arrives
 // (R0) about 5 cycles plus the channel delay later (Tx latency), and each
@@ -411,10 +418,11 @@ endtask
 
 task test_ring_drain_arrival();
   int delay, restart, drain_time[2], beats[2];
-  longint t0, r0, release_at[2], last_beat[2];
+  longint t0, r0, release_at[2], last_beat[2], words[2];
   delay = ld_plusarg_int("delay", 20);
   bring_up(delay);
-  set_traffic(0, 0, 8, 12, 100, -1);
+  // one body length, so that every round leaves the same backlog
+  set_traffic(0, 0, 10, 10, 100, -1);
   src[0].enable = 1;
   src[1].enable = 1;
   wait_cycles(200);
@@ -425,6 +433,7 @@ task test_ring_drain_arrival();
   for (int i = 0; i < 2; i++) begin
     snk[i].always_ready = 1;
     beats[i] = snk[i].beats;
+    words[i] = snk[i].words;
     last_beat[i] = t0;
   end
   while (now < t0 + 400) begin
@@ -436,6 +445,8 @@ task test_ring_drain_arrival();
     end
   end
   for (int i = 0; i < 2; i++) drain_time[i] = int'(last_beat[i] - t0);
+  $display("RESULT ring drain: a backlog of %0d and %0d body words left m_rx in %0d and %0d cycles",
+           snk[1].words - words[1], snk[0].words - words[0], drain_time[1], drain_time[0]);
   restart = (drain_time[0] > drain_time[1] ? drain_time[0] : drain_time[1]) + 20;
   rgl_report::info($sformatf(
                    "backlog of 16 cycles emptied %0d (A) and %0d (B) cycles after m_rx_ready rose",
@@ -562,4 +573,56 @@ task test_soak_1e2();
   err_stop_errors();
   err_finish_traffic(0, 30000);
   err_end_checks(0);
+endtask
+
+// RX RATE AFTER A STALL
+// Saturating traffic of 10-word bodies both ways with m_rx_ready high: the
+// block must deliver one flit per cycle without limit of time (interface
+// specification, receive timing, Rx rate). Each client then holds m_rx_ready
+// low for 40 cycles and raises it for good. The body words taken from m_rx
+// per cycle over the next window must still match the error-free rate of a
+// window before the stall, whatever backlog the stall left in the ring.
+task test_rx_rate_after_stall();
+  int window;
+  longint w0[2], w1[2];
+  real rate_before[2], rate_after[2];
+  window = ld_plusarg_int("window", 1500);
+  bring_up(ld_plusarg_int("delay", 20));
+  set_traffic(0, 0, 10, 10, 100, -1);
+  src[0].enable = 1;
+  src[1].enable = 1;
+  wait_cycles(500);
+  for (int d = 0; d < 2; d++) w0[d] = snk[1-d].words;
+  wait_cycles(window);
+  for (int d = 0; d < 2; d++) rate_before[d] = real'(snk[1-d].words - w0[d]) / window;
+  for (int i = 0; i < 2; i++) begin
+    snk[i].always_ready = 0;
+    snk[i].ready_pct = 0;
+  end
+  wait_cycles(40);
+  for (int i = 0; i < 2; i++) snk[i].always_ready = 1;
+  // the first cycles after the stall drain what the credits allowed
+  wait_cycles(200);
+  for (int d = 0; d < 2; d++) w1[d] = snk[1-d].words;
+  wait_cycles(window);
+  for (int d = 0; d < 2; d++) begin
+    rate_after[d] = real'(snk[1-d].words - w1[d]) / window;
+    $display(
+        "RESULT Rx rate after a stall %s: %0.2f body words/cycle before the stall, %0.2f after, over %0d cycles",
+        d ? "B to A" : "A to B", rate_before[d], rate_after[d], window);
+    if (rate_before[d] < 45.0 * TB_SEGS / 8)
+      rgl_report::error($sformatf(
+                        "direction %0d: only %0.2f words/cycle before the stall, not saturated",
+                        d,
+                        rate_before[d]
+                        ));
+    if (rate_after[d] < 0.98 * rate_before[d])
+      rgl_report::error($sformatf(
+                        "direction %0d: %0.2f body words/cycle after the stall, %0.2f before",
+                        d,
+                        rate_after[d],
+                        rate_before[d]
+                        ));
+  end
+  drain(20000);
 endtask
