@@ -284,6 +284,9 @@ model          the replay protocol (selective, go-back-N, held range,      passe
                init, lossy channel, 4-bit sequence space) and the cycle
                model of the slot scheduler and sequencer
 formal         credits, the hold buffer and in-order delivery              passes
+macro path     the top-level tests with ``RAM_MACROS=1``: the RAMs tiled   partly run
+               from the platform macros (``RGL_USE_MACROS``) with their
+               simulation models in ``dv/models``
 synth          the full large build, with the carry-select path and the    fails timing
                path from the ``s_tx`` pins to ``s_tx_ready`` reported
 =============  ==========================================================  ============
