@@ -211,6 +211,121 @@ The unpacker returns credits per pool as ``up_ret_hdr`` (packets) and
 ``up_ret_data`` (body words) once a packet's last word has left ``m_rx``. Flow
 control returns non-posted header credits on ``m_rx_np_done`` instead.
 
+Receive ring and formatter
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The parse presents each delivered flit in R5 with its 59 words and, for each
+word, a tag (body, last body word, prefix, last body word of a packet below 8
+body words), a skip flag (padding, or past the used-word count) and the two
+flags of the slot scan: the word takes a client slot, and the position rounds
+up to the next segment after it. The formatter lays words out into one beat of
+*S* segments (*S* = ``LANES/2``) and loads the ``m_rx`` output register. It
+takes words from one of three sources, in this order:
+
+1. the hold register, which keeps the words of the last flit or chunk that did
+   not fit in its beat;
+2. the ring, whenever it holds a word;
+3. the arriving flit (the bypass).
+
+This order is the age of the words. An arriving flit is written to the ring
+whenever the hold register or the ring holds a word, and the hold register is
+loaded only from the source that the formatter takes in that cycle, so words
+never pass each other.
+
+Bypass. A flit goes to the formatter in R5 when the hold register is empty and
+the ring's empty flag is set. What fits in the beat is loaded into the output
+register at the end of R5 and is on ``m_rx`` in R6. The rest moves to the hold
+register and leaves in the next beats. A flit of packets of 8 body words or
+more has no rest, because 59 words never need more than 64 slots without a
+round-up, so this is the path of the fixed receive latency.
+
+Ring write. A flit that does not take the bypass is written to the ring in R5
+(``wr_valid``). The write side drops the skipped words (W1), compacts the
+rest toward word 0 (W2) and places them in one of two staging lines at the
+write pointer. A complete line is written to one of two banks by the parity of
+its line number. The kept words are registered in W1 (R6) with their drop
+counts and in W2 (R7) compacted, and they can be in the window from R8. The
+ring stores at most the words that the credits allow, so no write is ever
+refused.
+
+Read window. The read side keeps the two lines from the read pointer's line in
+window registers. Each cycle the next window is picked from four candidate
+lines (the read line to three lines on), each taken from a staging line, from
+a bank read that returns this cycle, or from the window itself. A line that is
+in neither staging line nor the window is read from its bank, and the read
+returns in the next cycle.
+The ring offers the formatter a chunk: the stored words from the read pointer
+that lie in the window, at most one beat's slots (64 words on the large
+build, 16 on the small build). Because the read offset is below 64, the
+window always covers a whole chunk once both lines are in.
+
+=====================  =======================================================
+register               holds
+=====================  =======================================================
+``rp_reg``             read pointer, line and offset, with spare high bits
+``win_data_reg``       the two window lines, words and tags
+``win_ok_reg``         each window line holds the ring's current words
+``rd_pend_reg``        a bank read returns this cycle, for ``rd_line_reg``
+``fill_reg``           words written up to W2 less words read, so no pointer
+                       subtract precedes the take
+``stored_reg``         stored words, saturated at 255
+``empty_reg``          no word is stored or in W1 or W2
+``present_reg``        chunk thermometer, one bit per entry from the read
+                       pointer
+``src_flag_reg``       slot and round-up flags of the chunk entries, aligned at
+                       the read offset
+``hold_*_reg``         rest of a flit or chunk: words, tags, flags and a skip
+                       bit per entry (taken, padding or past the chunk)
+``pend_*_reg``         a prefix taken as a beat's last word, whose start
+                       shows in segment 0 of the next beat
+``m_rx_*``             the beat on ``m_rx``; ``m_open_reg`` a packet is open
+=====================  =======================================================
+
+The take. In a cycle in which the ring is the source (hold register empty,
+ring not empty) and the output register can load, the formatter takes the
+whole chunk. It lays the chunk out like a flit, loads the leading run of
+entries that fits into the output register and keeps the rest in the hold register. The
+ring's take is therefore one bit, formed from registers and ``m_rx_ready``.
+The ring forms both next states from its registers, one for staying (new
+words may still enter the window) and one for moving on by the chunk's
+word count. That count is one-hot from the edge of ``present_reg``. The take
+then picks one of the two. The formatter's slot scan ends in the hold and
+output registers and never in the ring, so the ring's loop holds a two-way
+select and no scan.
+
+A chunk fits in one beat when it holds no round-up, because prefixes take no
+slot. Packets of 8 body words or more have no round-up, so the ring then
+drains up to 64 words a cycle on the large build while at most 59 arrive,
+and it empties. Shorter packets can leave a rest in the hold register, which
+takes a beat of its own before the next chunk. The ring absorbs the
+difference within the credits.
+
+Backpressure. The output register can load when it is empty or
+``m_rx_ready`` is high, no abort beat is pending and the link is active.
+Otherwise nothing is taken: the output register keeps its beat, the hold
+register and the ring keep their words, an arrival that finds both empty is
+kept whole in the hold register, and any other arrival is written to the
+ring. The window goes on filling, and the chunk grows up to its limit.
+
+Ring empty. The empty flag is set for the next cycle when a take covers every
+stored word, no word is in W1, and the arrival of the same cycle keeps no
+word. An arrival in the cycle of that take is therefore written to the ring
+and leaves with the next chunk. The first arrival after the flag is set takes
+the bypass. A ring that is not empty but offers no word (its words are still
+in W1 or W2, or a line is being read) stays the source, so the beat is empty
+and arrivals still go to the ring.
+
+Ring full. The ring holds at most the sum of the credit pools. The bound
+checker asserts that the fill never exceeds the ring and that a staging line
+waiting for its bank is never needed for a new line.
+
+Link reset. On ``fc_link_reset`` the ring clears its pointers, fill, window
+and chunk and sets the empty flag, words in W1 and W2 are dropped, and the
+formatter clears the hold register and the pending start. A packet that was
+open on ``m_rx`` ends with an abort beat as soon as the output register is
+free. Nothing is taken and no arrival is delivered until the link is active
+again.
+
 Link state
 ----------
 
