@@ -248,6 +248,13 @@ counts and in W2 (R7) compacted, and they can be in the window from R8. The
 ring stores at most the words that the credits allow, so no write is ever
 refused.
 
+A line is written to its bank in the cycle in which it completes, unless the
+bank is read in that cycle, and it then waits one cycle in its staging line.
+Reads in consecutive cycles are for neighbouring lines, which lie in different
+banks, so a waiting line is always written in the next cycle. Its staging line
+is then loaded again at the same clock edge, which is the earliest a
+placement can need it.
+
 Read window. The read side keeps the two lines from the read pointer's line in
 window registers. Each cycle the next window is picked from four candidate
 lines (the read line to three lines on), each taken from a staging line, from
@@ -294,11 +301,19 @@ output registers and never in the ring, so the ring's loop holds a two-way
 select and no scan.
 
 A chunk fits in one beat when it holds no round-up, because prefixes take no
-slot. Packets of 8 body words or more have no round-up, so the ring then
-drains up to 64 words a cycle on the large build while at most 59 arrive,
-and it empties. Shorter packets can leave a rest in the hold register, which
-takes a beat of its own before the next chunk. The ring absorbs the
-difference within the credits.
+slot. Packets of 8 body words or more have no round-up, so a backlog in the
+banks drains at up to 64 words a cycle on the large build while at most 59
+arrive. Shorter packets can leave a rest in the hold register, which takes a
+beat of its own before the next chunk. The ring absorbs the difference
+within the credits.
+
+The ring does not win back the three cycles of its write path. A word is
+taken at the earliest three cycles after its R5, so while every arriving flit
+carries words, a take covers at most the words of one flit and W1 always
+holds the next. The empty flag is then never set, and every later flit leaves
+three cycles after its R6 until three flits in a row bring no word. One cycle
+of ``m_rx_ready`` low under saturating traffic, or one flit of short packets
+with a rest, starts this state. It is listed as a known issue.
 
 Backpressure. The output register can load when it is empty or
 ``m_rx_ready`` is high, no abort beat is pending and the link is active.
@@ -308,8 +323,8 @@ kept whole in the hold register, and any other arrival is written to the
 ring. The window goes on filling, and the chunk grows up to its limit.
 
 Ring empty. The empty flag is set for the next cycle when a take covers every
-stored word, no word is in W1, and the arrival of the same cycle keeps no
-word. An arrival in the cycle of that take is therefore written to the ring
+stored word (the words in W2 included, as ``fill_reg`` counts them), no word
+is in W1, and the arrival of the same cycle keeps no word. An arrival in the cycle of that take is therefore written to the ring
 and leaves with the next chunk. The first arrival after the flag is set takes
 the bypass. A ring that is not empty but offers no word (its words are still
 in W1 or W2, or a line is being read) stays the source, so the beat is empty
@@ -317,7 +332,8 @@ and arrivals still go to the ring.
 
 Ring full. The ring holds at most the sum of the credit pools. The bound
 checker asserts that the fill never exceeds the ring and that a staging line
-waiting for its bank is never needed for a new line.
+waiting for its bank is never needed for a new line. The pointers carry two
+spare high bits, so a full ring and an empty one differ.
 
 Link reset. On ``fc_link_reset`` the ring clears its pointers, fill, window
 and chunk and sets the empty flag, words in W1 and W2 are dropped, and the
