@@ -163,17 +163,25 @@ module rgl_rx_sequencer #(
 
   wire rel_step = rd_issue | deliver_now;
   wire [SEQ_W-1:0] rel_next = rel_reg + {{(SEQ_W - 1) {1'b0}}, rel_step};
-  wire [SEQ_W-1:0] nak_ptr_dist = nak_ptr_reg - rel_reg;
+
+  // Both nak pointers trail the release pointer by at most one number, so
+  // falling behind is kept in a flag set when the release pointer steps
+  // past them. No subtract or add of the release pointer reaches them.
+  reg nak_ptr_behind_reg;
+  reg nak_lim_behind_reg;
   wire [SEQ_W-1:0] nak_lim_dist = nak_lim_reg - rel_reg;
-  wire nak_ptr_behind = nak_ptr_dist[SEQ_W-1];
-  wire nak_lim_behind = nak_lim_dist[SEQ_W-1];
-  wire [SEQ_W-1:0] nak_ptr_now = nak_ptr_behind ? rel_reg : nak_ptr_reg;
-  wire [SEQ_W-1:0] nak_lim_now = nak_lim_behind ? rel_reg : nak_lim_reg;
+  wire [SEQ_W-1:0] nak_ptr_now = nak_ptr_behind_reg ? rel_reg : nak_ptr_reg;
+  wire [SEQ_W-1:0] nak_lim_now = nak_lim_behind_reg ? rel_reg : nak_lim_reg;
+  wire [SEQ_W-1:0] rel_one = rel_reg + 1'b1;
+  wire [SEQ_W-1:0] nak_ptr_one = nak_ptr_reg + 1'b1;
+  wire [SEQ_W-1:0] nak_ptr_step = nak_ptr_behind_reg ? rel_one : nak_ptr_one;
+  wire nak_ptr_at_rel = nak_ptr_behind_reg | (nak_ptr_reg == rel_reg);
+  wire nak_lim_at_rel = nak_lim_behind_reg | (nak_lim_reg == rel_reg);
   wire nak_due = nak_ptr_now != nak_lim_now;
   // both candidates looked up in parallel, selected after the compare
   wire [SLOT_W-1:0] nak_slot = nak_ptr_reg[SLOT_W-1:0];
   wire ptr_held = slot_valid_reg[nak_slot] & (slot_seq_reg[nak_slot] == nak_ptr_reg);
-  wire nak_held = nak_ptr_behind ? rel_held : ptr_held;
+  wire nak_held = nak_ptr_behind_reg ? rel_held : ptr_held;
   wire gap_open = busy | nak_due | gbn_out_reg | gbn_pend_reg;
   wire retry_due = gap_open & (retry_reg >= nak_retry) & (nak_retry != 16'd0);
 
@@ -264,6 +272,8 @@ module rgl_rx_sequencer #(
       shown_r4_reg <= 1'b0;
       nak_ptr_reg <= {SEQ_W{1'b0}};
       nak_lim_reg <= {SEQ_W{1'b0}};
+      nak_ptr_behind_reg <= 1'b0;
+      nak_lim_behind_reg <= 1'b0;
       gbn_pend_reg <= 1'b0;
       gbn_out_reg <= 1'b0;
       gbn_seq_reg <= {SEQ_W{1'b0}};
@@ -298,13 +308,26 @@ module rgl_rx_sequencer #(
       shown_r4_reg <= shown_r3_reg;
 
       // selective naks
-      if (retry_due) nak_ptr_reg <= rel_next;
-      else if (load_sel || skip_held) nak_ptr_reg <= nak_ptr_now + 1'b1;
-      else nak_ptr_reg <= nak_ptr_now;
-      if (hold && (seq_dist > nak_lim_dist || nak_lim_behind)) nak_lim_reg <= seq;
-      else if (bad_flit && nak_ptr_now == rel_reg && nak_lim_now == rel_reg && rel_missing)
-        nak_lim_reg <= rel_reg + 1'b1;
-      else nak_lim_reg <= nak_lim_now;
+      if (retry_due) begin
+        nak_ptr_reg <= rel_reg;
+        nak_ptr_behind_reg <= rel_step;
+      end else if (load_sel || skip_held) begin
+        nak_ptr_reg <= nak_ptr_step;
+        nak_ptr_behind_reg <= 1'b0;
+      end else begin
+        nak_ptr_reg <= nak_ptr_now;
+        nak_ptr_behind_reg <= nak_ptr_at_rel & rel_step;
+      end
+      if (hold && (seq_dist > nak_lim_dist || nak_lim_behind_reg)) begin
+        nak_lim_reg <= seq;
+        nak_lim_behind_reg <= (seq_dist == {SEQ_W{1'b0}}) & rel_step;
+      end else if (bad_flit && nak_ptr_at_rel && nak_lim_at_rel && rel_missing) begin
+        nak_lim_reg <= rel_one;
+        nak_lim_behind_reg <= 1'b0;
+      end else begin
+        nak_lim_reg <= nak_lim_now;
+        nak_lim_behind_reg <= nak_lim_at_rel & rel_step;
+      end
 
       // go-back-N nak
       if (drop && !gbn_out_reg && !gbn_pend_reg) begin
