@@ -24,8 +24,7 @@ module rgl_rx_format #(
     input  wire [                 NSRC*2-1:0] src_tag,
     input  wire [                   NSRC-1:0] src_add,
     input  wire [                   NSRC-1:0] src_round,
-    output wire [                        7:0] take,
-    output reg  [                     NSRC:0] take_hot,
+    output wire                               take,            // the whole chunk
     output wire                               wr_valid,
     // client
     output wire                               m_rx_valid,
@@ -53,66 +52,67 @@ module rgl_rx_format #(
   localparam TAG_PREFIX = 2'd2;
   localparam TAG_LAST_SHORT = 2'd3;
 
-  integer                     i;
-  integer                     s;
-  integer                     lvl;
+  integer               i;
+  integer               s;
+  integer               lvl;
 
-  // SOURCE SELECT: rest of a bypass flit, then the ring, then the arriving flit
+  // SOURCE SELECT: rest of a flit or chunk, then the ring, then the arriving flit
   // Each entry gets its own select of the source that holds a live word, so
   // the two source flags drive one gate per entry and not every data bit.
-  reg                         hold_valid_reg;
-  reg     [`RGL_PAY_BITS-1:0] hold_words_reg;
-  reg     [        WORDS-1:0] hold_skip_reg;  // taken or padding
-  reg     [      2*WORDS-1:0] hold_tag_reg;
-  reg     [        WORDS-1:0] hold_add_reg;
-  reg     [        WORDS-1:0] hold_round_reg;
-  wire                        bypass = !hold_valid_reg && ring_empty;
-  wire                        from_ring = !hold_valid_reg && !ring_empty;
-  reg     [         NSRC-1:0] hold_live;
-  reg     [         NSRC-1:0] byp_live;
-  reg     [         NSRC-1:0] ring_live;
-  reg     [         NSRC-1:0] ent_live;  // present and not skipped
-  reg     [      NSRC*32-1:0] ent_word;
-  reg     [         NSRC-1:0] ent_present;
-  reg     [         NSRC-1:0] ent_skip;
-  reg     [         NSRC-1:0] ent_prefix;
-  reg     [         NSRC-1:0] ent_body;
-  reg     [         NSRC-1:0] ent_last;
-  reg     [              1:0] ent_tag;
-  reg     [         NSRC-1:0] scan_add;  // takes a slot
-  reg     [         NSRC-1:0] scan_round;  // rounds up to a segment after the slot
+  reg                   hold_valid_reg;
+  reg     [NSRC*32-1:0] hold_words_reg;
+  reg     [   NSRC-1:0] hold_skip_reg;  // taken, padding or past the chunk
+  reg     [ 2*NSRC-1:0] hold_tag_reg;
+  reg     [   NSRC-1:0] hold_add_reg;
+  reg     [   NSRC-1:0] hold_round_reg;
+  wire                  bypass = !hold_valid_reg && ring_empty;
+  wire                  from_ring = !hold_valid_reg && !ring_empty;
+  reg     [   NSRC-1:0] hold_live;
+  reg     [   NSRC-1:0] byp_live;
+  reg     [   NSRC-1:0] ring_live;
+  reg     [   NSRC-1:0] ent_live;  // present and not skipped
+  reg     [NSRC*32-1:0] ent_word;
+  reg     [   NSRC-1:0] ent_present;
+  reg     [   NSRC-1:0] ent_skip;
+  reg     [   NSRC-1:0] ent_prefix;
+  reg     [   NSRC-1:0] ent_body;
+  reg     [   NSRC-1:0] ent_last;
+  reg     [ 2*NSRC-1:0] ent_tags;
+  reg     [        1:0] ent_tag;
+  reg     [   NSRC-1:0] scan_add;  // takes a slot
+  reg     [   NSRC-1:0] scan_round;  // rounds up to a segment after the slot
 
   always @* begin
     for (i = 0; i < NSRC; i = i + 1) begin
       ring_live[i] = from_ring && src_present[i];
+      hold_live[i] = hold_valid_reg && !hold_skip_reg[i];
       if (i < WORDS) begin
-        hold_live[i] = hold_valid_reg && !hold_skip_reg[i%WORDS];
         byp_live[i] = bypass && byp_valid && !byp_skip[i%WORDS];
-        ent_word[32*i+:32] = ({32{hold_live[i]}} & hold_words_reg[32*(i%WORDS)+:32]) |
+        ent_word[32*i+:32] = ({32{hold_live[i]}} & hold_words_reg[32*i+:32]) |
             ({32{byp_live[i]}} & byp_words[32*(i%WORDS)+:32]) |
             ({32{ring_live[i]}} & src_words[32*i+:32]);
-        ent_tag = ({2{hold_live[i]}} & hold_tag_reg[2*(i%WORDS)+:2]) |
+        ent_tag = ({2{hold_live[i]}} & hold_tag_reg[2*i+:2]) |
             ({2{byp_live[i]}} & byp_tag[2*(i%WORDS)+:2]) | ({2{ring_live[i]}} & src_tag[2*i+:2]);
-        scan_add[i] = (hold_live[i] && hold_add_reg[i%WORDS]) ||
-            (byp_live[i] && byp_add[i%WORDS]) || (ring_live[i] && src_add[i]);
-        scan_round[i] = (hold_live[i] && hold_round_reg[i%WORDS]) ||
+        scan_add[i] = (hold_live[i] && hold_add_reg[i]) || (byp_live[i] && byp_add[i%WORDS]) ||
+            (ring_live[i] && src_add[i]);
+        scan_round[i] = (hold_live[i] && hold_round_reg[i]) ||
             (byp_live[i] && byp_round[i%WORDS]) || (ring_live[i] && src_round[i]);
         ent_present[i] = hold_valid_reg || (bypass && byp_valid) || ring_live[i];
-        ent_skip[i] = (hold_valid_reg && hold_skip_reg[i%WORDS]) || (bypass && byp_skip[i%WORDS]);
       end else begin
-        hold_live[i] = 1'b0;
         byp_live[i] = 1'b0;
-        ent_word[32*i+:32] = {32{ring_live[i]}} & src_words[32*i+:32];
-        ent_tag = {2{ring_live[i]}} & src_tag[2*i+:2];
-        scan_add[i] = ring_live[i] && src_add[i];
-        scan_round[i] = ring_live[i] && src_round[i];
-        ent_present[i] = ring_live[i];
-        ent_skip[i] = !from_ring;
+        ent_word[32*i+:32] = ({32{hold_live[i]}} & hold_words_reg[32*i+:32]) |
+            ({32{ring_live[i]}} & src_words[32*i+:32]);
+        ent_tag = ({2{hold_live[i]}} & hold_tag_reg[2*i+:2]) | ({2{ring_live[i]}} & src_tag[2*i+:2]);
+        scan_add[i] = (hold_live[i] && hold_add_reg[i]) || (ring_live[i] && src_add[i]);
+        scan_round[i] = (hold_live[i] && hold_round_reg[i]) || (ring_live[i] && src_round[i]);
+        ent_present[i] = hold_valid_reg || ring_live[i];
       end
-      ent_live[i]   = hold_live[i] || byp_live[i] || ring_live[i];
+      ent_live[i] = hold_live[i] || byp_live[i] || ring_live[i];
+      ent_skip[i] = !ent_live[i];
+      ent_tags[2*i+:2] = ent_tag;
       ent_prefix[i] = ent_live[i] && (ent_tag == TAG_PREFIX);
-      ent_body[i]   = ent_live[i] && (ent_tag != TAG_PREFIX);
-      ent_last[i]   = ent_body[i] && (ent_tag == TAG_LAST || ent_tag == TAG_LAST_SHORT);
+      ent_body[i] = ent_live[i] && (ent_tag != TAG_PREFIX);
+      ent_last[i] = ent_body[i] && (ent_tag == TAG_LAST || ent_tag == TAG_LAST_SHORT);
     end
   end
 
@@ -147,52 +147,6 @@ module rgl_rx_format #(
       .fit_run    (fit_run)
   );
 
-  // SLOT SCAN of the ring window alone
-  // The ring's next state needs only the take, and the take is non-zero only
-  // when the ring is the source, so a second scan of the window alone keeps
-  // the source select off the ring's loop. Only its beat edge is read.
-  reg  [         NSRC-1:0] ring_add;
-  reg  [         NSRC-1:0] ring_round;
-  reg  [         NSRC-1:0] ring_prefix;
-  reg  [         NSRC-1:0] ring_body;
-  wire [         NSRC-1:0] ring_pos_in;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [       NSRC*8-1:0] ring_ent_wrd;
-  wire [NSRC*SEGMENTS-1:0] ring_ent_seg;
-  wire [       NSRC*8-1:0] ring_aft_wrd;
-  wire [NSRC*SEGMENTS-1:0] ring_aft_seg;
-  wire [         NSRC-1:0] ring_apos_in;
-  wire [         NSRC-1:0] ring_fit_run;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @* begin
-    for (i = 0; i < NSRC; i = i + 1) begin
-      ring_add[i] = src_present[i] && src_add[i];
-      ring_round[i] = src_present[i] && src_round[i];
-      ring_prefix[i] = src_present[i] && (src_tag[2*i+:2] == TAG_PREFIX);
-      ring_body[i] = src_present[i] && (src_tag[2*i+:2] != TAG_PREFIX);
-    end
-  end
-
-  rgl_rx_slot_scan #(
-      .SEGMENTS(SEGMENTS),
-      .NSRC    (NSRC)
-  ) u_ring_scan (
-      .scan_add   (ring_add),
-      .scan_round (ring_round),
-      .ent_present(src_present),
-      .ent_live   (src_present),
-      .ent_prefix (ring_prefix),
-      .ent_body   (ring_body),
-      .ent_wrd    (ring_ent_wrd),
-      .ent_seg    (ring_ent_seg),
-      .aft_wrd    (ring_aft_wrd),
-      .aft_seg    (ring_aft_seg),
-      .pos_in     (ring_pos_in),
-      .apos_in    (ring_apos_in),
-      .fit_run    (ring_fit_run)
-  );
-
   // TAKEN ENTRIES, always a leading run
   reg abort_pending_reg;
   // Gated so that no beat is offered in the cycle reset is first seen.
@@ -201,19 +155,10 @@ module rgl_rx_format #(
 
   wire can_load = (!m_rx_valid || m_rx_ready) && !abort_pending_reg && link_active && !link_reset;
   reg [NSRC-1:0] taken;
-  reg [7:0] taken_count;
 
   always @* begin
-    // the count is where the run of fitting entries ends
-    taken_count = 8'd0;
     for (i = 0; i < NSRC; i = i + 1) begin
       taken[i] = can_load && fit_run[i];
-      if (fit_run[i] && (i + 1 == NSRC || !fit_run[(i+1)%NSRC])) begin
-        taken_count = taken_count | (i[7:0] + 8'd1);
-      end
-    end
-    if (!can_load) begin
-      taken_count = 8'd0;
     end
   end
 
@@ -270,61 +215,15 @@ module rgl_rx_format #(
     end
   end
 
-  assign take = (bypass || hold_valid_reg) ? 8'd0 : taken_count;
-
-  // RING TAKE, the same count one-hot, so the ring picks its next state without an add
-  // In the window every entry up to the present count is live, and an entry
-  // ends where the next one starts, so the run of fitting entries ends next to
-  // the beat edge k (the first entry outside the beat), with n entries present:
-  // at n when k >= n, else at k - 1 after a prefix that would start a packet
-  // with nothing of it in the beat, at n when only a last prefix lies past the
-  // edge, and at k otherwise. This replaces the fit run's prefix AND on the
-  // ring's loop.
-  reg [NSRC:0] edge_hot;  // k
-  reg [NSRC:0] count_hot;  // n
-  reg [NSRC:0] ring_take_hot;
-
-  always @* begin
-    for (i = 0; i <= NSRC; i = i + 1) begin
-      edge_hot[i] = (i > 0) && ring_pos_in[(i+NSRC-1)%NSRC] && (i == NSRC || !ring_pos_in[i%NSRC]);
-      count_hot[i] = (i == 0 || src_present[(i+NSRC-1)%NSRC]) &&
-          (i == NSRC || !src_present[i%NSRC]);
-    end
-    for (i = 0; i <= NSRC; i = i + 1) begin
-      // n, with the edge at or past it
-      ring_take_hot[i] = count_hot[i] && (i == 0 || ring_pos_in[(i+NSRC-1)%NSRC]);
-      // k - 1, a prefix just inside the edge
-      if (i + 1 < NSRC && edge_hot[i+1] && ring_prefix[i%NSRC] && src_present[(i+1)%NSRC]) begin
-        ring_take_hot[i] = 1'b1;
-      end
-      // n, a last prefix just past the edge
-      if (i >= 2 && edge_hot[i-1] && ring_prefix[(i+NSRC-1)%NSRC] &&
-          !ring_prefix[(i+NSRC-2)%NSRC] && count_hot[i]) begin
-        ring_take_hot[i] = 1'b1;
-      end
-      // k
-      if (i < NSRC && edge_hot[i] && src_present[i%NSRC] && !(i > 0 && ring_prefix[(i+NSRC-1)%NSRC]) &&
-          !(ring_prefix[i%NSRC] && (i + 1 == NSRC || !src_present[(i+1)%NSRC]))) begin
-        ring_take_hot[i] = 1'b1;
-      end
-    end
-  end
-
-  always @* begin
-    take_hot = {(NSRC + 1) {1'b0}};
-    if (bypass || hold_valid_reg || !can_load) begin
-      take_hot[0] = 1'b1;
-    end else begin
-      take_hot = ring_take_hot;
-    end
-  end
+  // RING TAKE, the whole chunk whenever the ring is the source and a beat can load
+  assign take = from_ring && can_load;
   assign wr_valid = byp_valid && !bypass && link_active && !link_reset;
 
-  // HOLD UPDATE
-  reg [WORDS-1:0] hold_skip_next;
+  // HOLD UPDATE, what did not fit of the source taken
+  reg [NSRC-1:0] hold_skip_next;
 
   always @* begin
-    for (i = 0; i < WORDS; i = i + 1) begin
+    for (i = 0; i < NSRC; i = i + 1) begin
       hold_skip_next[i] = ent_skip[i] || taken[i];
     end
   end
@@ -334,18 +233,18 @@ module rgl_rx_format #(
       hold_valid_reg <= 1'b0;
     end else if (link_reset) begin
       hold_valid_reg <= 1'b0;
-    end else if (hold_valid_reg || (bypass && byp_valid)) begin
-      hold_valid_reg <= (hold_skip_next != {WORDS{1'b1}});
+    end else if (hold_valid_reg || (bypass && byp_valid) || take) begin
+      hold_valid_reg <= (hold_skip_next != {NSRC{1'b1}});
     end
   end
 
   always @(posedge clk) begin
     hold_skip_reg  <= hold_skip_next;
-    hold_add_reg   <= scan_add[WORDS-1:0] & ~taken[WORDS-1:0];
-    hold_round_reg <= scan_round[WORDS-1:0] & ~taken[WORDS-1:0];
+    hold_add_reg   <= scan_add & ~taken;
+    hold_round_reg <= scan_round & ~taken;
     if (!hold_valid_reg) begin
-      hold_words_reg <= byp_words;
-      hold_tag_reg   <= byp_tag;
+      hold_words_reg <= ent_word;
+      hold_tag_reg   <= ent_tags;
     end
   end
 

@@ -22,13 +22,14 @@ module rgl_rx_ring #(
     output wire [          NSRC*2-1:0] src_tag,
     output wire [            NSRC-1:0] src_add,        // takes a client slot if present
     output wire [            NSRC-1:0] src_round,      // rounds up to a segment
-    input  wire [              NSRC:0] take_hot,
+    input  wire                        take,           // the whole chunk
     // checker view
     output wire [                17:0] level,
     output wire                        stage_conflict
 );
 
   localparam WORDS = `RGL_PAY_WORDS;
+  localparam CHUNK = (LANES / 2) * `RGL_SEG_WORDS;  // one beat's slots
   localparam RING_WORDS = (LANES >= 16) ? `RGL_L_RING_WORDS : `RGL_S_RING_WORDS;
   localparam LINE_WORDS = 64;
   localparam LINES = RING_WORDS / LINE_WORDS;
@@ -88,7 +89,7 @@ module rgl_rx_ring #(
 
   assign level = {{(18 - PTR_W) {1'b0}}, fill_reg - {{(PTR_W - 7) {1'b0}}, w2_n}};
 
-  // next state for each taken count, picked by the one-hot count
+  // next state for a take of the chunk or none, the chunk count one-hot
   reg     [     3:0] cand_ok;  // lines rp_line to rp_line + 3 can enter the window
   wire    [     1:0] advance;
   wire    [     5:0] off_next;
@@ -99,16 +100,27 @@ module rgl_rx_ring #(
   wire               fill_less;
   wire               fill_more;
   integer            c;
+  reg     [  NSRC:0] count_hot;
+  // the chunk is a run from entry 0, so its count is where the run ends
+  reg     [NSRC-1:0] present_reg;
+
+  always @* begin
+    for (c = 0; c <= NSRC; c = c + 1) begin
+      count_hot[c] = (c == 0 || present_reg[(c+NSRC-1)%NSRC]) && (c == NSRC || !present_reg[c%NSRC]);
+    end
+  end
 
   rgl_rx_ring_take #(
-      .NSRC(NSRC)
+      .NSRC (NSRC),
+      .CHUNK(CHUNK)
   ) u_take (
       .rp_off       (rp_off),
       .fill_low     (fill_next[8:0]),
       .fill_high    (fill_high),
       .w1_n         (w1_n),
       .cand_ok      (cand_ok),
-      .take_hot     (take_hot),
+      .count_hot    (count_hot),
+      .take         (take),
       .advance      (advance),
       .off_next     (off_next),
       .stored_next  (stored_next),
@@ -122,9 +134,7 @@ module rgl_rx_ring #(
   wire empty_next = empty_hit && !fill_high && !(wr_valid && (wr_skip != {WORDS{1'b1}})) &&
       !(w1_valid_reg && (w1_n != 7'd0));
 
-  // words present in the next window, as a registered thermometer
-  reg [NSRC-1:0] present_reg;
-
+  // words of the next chunk, as a registered thermometer
   always @(posedge clk) begin
     if (!rst_n) begin
       present_reg <= {NSRC{1'b0}};
@@ -370,7 +380,7 @@ module rgl_rx_ring #(
     if (limit > stored_reg) begin
       limit = stored_reg;
     end
-    src_count   = (limit > NSRC[7:0]) ? NSRC[7:0] : limit;
+    src_count   = (limit > CHUNK[7:0]) ? CHUNK[7:0] : limit;
     src_present = present_reg;
   end
 
@@ -424,8 +434,8 @@ module rgl_rx_ring #(
     end
   end
 
-  // Scan flags of the next window, one-hot picked from the candidate lines
-  // aligned at the read offset, so the formatter's scan starts at a register.
+  // Scan flags of the next chunk, picked from the candidate lines aligned at
+  // the read offset, so the formatter's scan starts at a register.
   reg     [8*LINE_WORDS-1:0] cand_flag_all;
   reg     [      NSRC*2-1:0] flag_next;
   reg     [          NSRC:0] flag_column;
@@ -442,13 +452,13 @@ module rgl_rx_ring #(
       for (c = 0; c <= NSRC; c = c + 1) begin
         flag_column[c] = cand_flag_all[2*c+f];
       end
-      flag_next[f] = |(take_hot & flag_column);
+      flag_next[f] = take ? |(count_hot & flag_column) : flag_column[0];
     end
   end
 
   always @* begin
     for (j = 0; j < 2; j = j + 1) begin
-      // take never passes the window, so the window moves on at most 2 lines
+      // a chunk never passes the window, so the window moves on at most a line
       case (advance)
         2'd0: begin
           win_ok_next[j]   = cand_ok[j];

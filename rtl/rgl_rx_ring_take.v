@@ -1,22 +1,24 @@
-// Receive ring take: next window, fill and pointer fields, picked by the one-hot take.
+// Receive ring take: next window, fill and pointer fields for a take of the whole chunk or none.
 
 module rgl_rx_ring_take #(
-    parameter NSRC = 64
+    parameter NSRC  = 64,
+    parameter CHUNK = 64
 ) (
     input  wire [     5:0] rp_off,
     input  wire [     8:0] fill_low,       // words stored, low bits
     input  wire            fill_high,      // 512 or more stored
     input  wire [     6:0] w1_n,           // words reaching W2 next cycle
     input  wire [     3:0] cand_ok,        // lines rp_line to rp_line + 3 can enter the window
-    input  wire [  NSRC:0] take_hot,
-    output reg  [     1:0] advance,        // lines the window moves on
-    output reg  [     5:0] off_next,
-    output reg  [     7:0] stored_next,    // saturated
-    output reg  [     8:0] fill_low_next,
-    output reg             fill_less,      // the high fill bits step down
-    output reg             fill_more,      // or up
-    output reg             empty_hit,
-    output reg  [NSRC-1:0] present_next
+    input  wire [  NSRC:0] count_hot,      // words in the chunk, one-hot
+    input  wire            take,           // the formatter takes the chunk
+    output wire [     1:0] advance,        // lines the window moves on
+    output wire [     5:0] off_next,
+    output wire [     7:0] stored_next,    // saturated
+    output wire [     8:0] fill_low_next,
+    output wire            fill_less,      // the high fill bits step down
+    output wire            fill_more,      // or up
+    output wire            empty_hit,
+    output wire [NSRC-1:0] present_next
 );
 
   integer                     i;
@@ -35,9 +37,9 @@ module rgl_rx_ring_take #(
   reg     [              9:0] fill_sum;
   integer                     c;
 
-  // Every next-state field is formed for each count, then picked by the
-  // one-hot take with one AND-OR per bit, written as reductions so that each
-  // is built as a tree and not as a chain over the counts.
+  // Every next-state field is formed for each count from registers, then
+  // picked by the one-hot count with one AND-OR per bit. The take only
+  // chooses between that pick and the column of no words taken.
   reg     [   (NSRC+1)*2-1:0] each_advance;
   reg     [   (NSRC+1)*6-1:0] each_off;
   reg     [   (NSRC+1)*8-1:0] each_stored;
@@ -71,51 +73,71 @@ module rgl_rx_ring_take #(
       each_fill[9*c+:9] = fill_sum[8:0];
       each_borrow[c] = (fill_low < c[8:0]) && !fill_sum[9];
       each_carry[c] = fill_sum[9] && !(fill_low < c[8:0]);
-      // Entry i of the next window is present when its word is stored and
+      // Entry i of the next chunk is present when its word is stored and
       // lies in the window's first line, or in the second one if that is
-      // ready.
+      // ready, and the chunk holds at most one beat's slots.
       for (i = 0; i < NSRC; i = i + 1) begin
         end_line = span_line[2*((c+i)%(2*NSRC))+:2];
-        each_present[NSRC*c+i] = span_fill[(c+i)%(2*NSRC)] && count_ok[0] &&
+        each_present[NSRC*c+i] = (i < CHUNK) && span_fill[(c+i)%(2*NSRC)] && count_ok[0] &&
             (end_line == count_sum[7:6] || (end_line == count_sum[7:6] + 2'd1 && count_ok[1]));
       end
     end
   end
+
+  // PICK BY THE CHUNK COUNT
+  reg [     1:0] all_advance;
+  reg [     5:0] all_off;
+  reg [     7:0] all_stored;
+  reg [     8:0] all_fill;
+  reg [NSRC-1:0] all_present;
+  reg            all_empty;
+  reg            all_less;
+  reg            all_more;
 
   always @* begin
     for (f = 0; f < 2; f = f + 1) begin
       for (c = 0; c <= NSRC; c = c + 1) begin
         pick_column[c] = each_advance[2*c+f];
       end
-      advance[f] = |(take_hot & pick_column);
+      all_advance[f] = |(count_hot & pick_column);
     end
     for (f = 0; f < 6; f = f + 1) begin
       for (c = 0; c <= NSRC; c = c + 1) begin
         pick_column[c] = each_off[6*c+f];
       end
-      off_next[f] = |(take_hot & pick_column);
+      all_off[f] = |(count_hot & pick_column);
     end
     for (f = 0; f < 8; f = f + 1) begin
       for (c = 0; c <= NSRC; c = c + 1) begin
         pick_column[c] = each_stored[8*c+f];
       end
-      stored_next[f] = |(take_hot & pick_column);
+      all_stored[f] = |(count_hot & pick_column);
     end
     for (f = 0; f < 9; f = f + 1) begin
       for (c = 0; c <= NSRC; c = c + 1) begin
         pick_column[c] = each_fill[9*c+f];
       end
-      fill_low_next[f] = |(take_hot & pick_column);
+      all_fill[f] = |(count_hot & pick_column);
     end
     for (f = 0; f < NSRC; f = f + 1) begin
       for (c = 0; c <= NSRC; c = c + 1) begin
         pick_column[c] = each_present[NSRC*c+f];
       end
-      present_next[f] = |(take_hot & pick_column);
+      all_present[f] = |(count_hot & pick_column);
     end
-    empty_hit = |(take_hot & each_empty);
-    fill_less = |(take_hot & each_borrow);
-    fill_more = |(take_hot & each_carry);
+    all_empty = |(count_hot & each_empty);
+    all_less  = |(count_hot & each_borrow);
+    all_more  = |(count_hot & each_carry);
   end
+
+  // TAKE OR STAY
+  assign advance       = take ? all_advance : each_advance[1:0];
+  assign off_next      = take ? all_off : each_off[5:0];
+  assign stored_next   = take ? all_stored : each_stored[7:0];
+  assign fill_low_next = take ? all_fill : each_fill[8:0];
+  assign fill_less     = take ? all_less : each_borrow[0];
+  assign fill_more     = take ? all_more : each_carry[0];
+  assign empty_hit     = take ? all_empty : each_empty[0];
+  assign present_next  = take ? all_present : each_present[NSRC-1:0];
 
 endmodule

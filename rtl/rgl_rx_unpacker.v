@@ -48,13 +48,12 @@ module rgl_rx_unpacker #(
   wire [          NSRC*2-1:0] ring_tag;
   wire [            NSRC-1:0] ring_add;
   wire [            NSRC-1:0] ring_round;
-  wire [              NSRC:0] ring_take_hot;
+  wire                        ring_take;
   wire                        ring_wr_valid;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                17:0] ring_level;
   wire [                 7:0] ring_count;
-  wire [                 7:0] ring_take;
   wire                        ring_stage_conflict;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -94,7 +93,7 @@ module rgl_rx_unpacker #(
       .src_tag       (ring_tag),
       .src_add       (ring_add),
       .src_round     (ring_round),
-      .take_hot      (ring_take_hot),
+      .take          (ring_take),
       .level         (ring_level),
       .stage_conflict(ring_stage_conflict)
   );
@@ -120,7 +119,6 @@ module rgl_rx_unpacker #(
       .src_add       (ring_add),
       .src_round     (ring_round),
       .take          (ring_take),
-      .take_hot      (ring_take_hot),
       .wr_valid      (ring_wr_valid),
       .m_rx_valid    (m_rx_valid),
       .m_rx_ready    (m_rx_ready),

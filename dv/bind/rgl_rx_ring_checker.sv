@@ -11,7 +11,9 @@ module rgl_rx_ring_checker #(
     input wire [PTR_W-1:0] fill,
     input wire [      6:0] written,
     input wire [ NSRC-1:0] present,
-    input wire [      7:0] stored
+    input wire [      7:0] stored,
+    input wire             link_reset,
+    input wire             take
 );
 
   // FILL REGISTER, kept beside the pointers with the words written this cycle
@@ -25,18 +27,29 @@ module rgl_rx_ring_checker #(
   a_present_stored :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(present) <= stored);
 
+  // READ POINTER, moved on by the whole chunk or not at all
+  a_take_moves :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) take |=> rp == $past(
+      rp + PTR_W'($countones(present))
+  ));
+
+  a_stay :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) !take |=> rp == $past(rp));
+
 endmodule
 
 bind rgl_rx_ring rgl_rx_ring_checker #(
     .PTR_W(PTR_W),
     .NSRC (NSRC)
 ) u_ring_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .wp     (wp_reg),
-    .rp     (rp_reg),
-    .fill   (fill_reg),
-    .written(w2_n),
-    .present(present_reg),
-    .stored (stored_reg)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .wp        (wp_reg),
+    .rp        (rp_reg),
+    .fill      (fill_reg),
+    .written   (w2_n),
+    .present   (present_reg),
+    .stored    (stored_reg),
+    .link_reset(link_reset),
+    .take      (take)
 );

@@ -22,8 +22,7 @@ module rgl_rx_unpacker_checker #(
     input wire                     ring_stage_conflict,
     input wire                     ring_empty,
     input wire [              7:0] ring_count,
-    input wire [              7:0] ring_take,
-    input wire [           NSRC:0] ring_take_hot
+    input wire                     ring_take
 );
 
   localparam SEGMENTS = LANES / 2;
@@ -123,13 +122,13 @@ module rgl_rx_unpacker_checker #(
   a_empty_level :
   assert property (@(posedge clk) disable iff (!rst_n) ring_empty |-> ring_level == 18'd0);
 
-  // the window moves on at most by what it shows
-  a_take_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_take <= ring_count);
+  // a chunk holds at most one beat's slots
+  a_chunk_in_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_count <= SEGMENTS * 8);
 
-  // the ring moves on by exactly what the formatter took from it
-  a_take_agrees :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_take_hot == {{NSRC{1'b0}}, 1'b1} << ring_take);
+  // the chunk is taken only into a free output register
+  a_take_loads :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_take |-> !m_rx_valid || m_rx_ready);
 
 endmodule
 
@@ -155,6 +154,5 @@ bind rgl_rx_unpacker rgl_rx_unpacker_checker #(
     .ring_stage_conflict(ring_stage_conflict),
     .ring_empty         (ring_empty),
     .ring_count         (ring_count),
-    .ring_take          (ring_take),
-    .ring_take_hot      (ring_take_hot)
+    .ring_take          (ring_take)
 );

@@ -199,6 +199,7 @@ module tb;
   longint got_hdr[4];
   longint got_data[4];
   int checked_latency = 0;
+  int drain_start = 0;
   int eligible_misses = 0;
   longint last_progress = 0;
   int packets_done = 0;
@@ -615,6 +616,24 @@ module tb;
     ready_pct = 80;
     for (int n = 0; n < 1000; n++) drive_cycle($urandom_range(99) < 80, 0);
     drain();
+
+    // deep drain with arrivals at full rate, after a long stall
+    packer.min_len = 8;
+    packer.max_len = 32;
+    packer.long_pct = 0;
+    packer.pad_pct = 0;
+    packer.short_count_pct = 0;
+    packer.class3_pct = 0;
+    ready_pct = 0;
+    repeat (40) send_at_rate();
+    ready_pct   = 100;
+    drain_start = checked_latency;
+    repeat (600) send_at_rate();
+    $display("DRAIN: %0d of 600 flits delivered on arrival after the stall",
+             checked_latency - drain_start);
+    repeat (8) drive_cycle(0, 0);
+    drain();
+    packer.long_pct = 10;
 
     // exact latency again after backpressure
     packer.min_len = 8;
