@@ -27,14 +27,14 @@ module rgl_rx_ring_checker #(
   a_present_stored :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(present) <= stored);
 
-  // READ POINTER, moved on by the whole chunk or not at all
+  // READ POINTER, moved on by the whole chunk or not at all, unless the link resets
   a_take_moves :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) take |=> rp == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) take && !link_reset |=> rp == $past(
       rp + PTR_W'($countones(present))
   ));
 
   a_stay :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) !take |=> rp == $past(rp));
+  assert property (@(posedge clk) disable iff (!rst_n) !take && !link_reset |=> rp == $past(rp));
 
 endmodule
 
