@@ -186,11 +186,9 @@ module rgl_rx_format #(
     last_length = 8'd0;
     last_class  = 2'd0;
     last_pool   = 1'b0;
-    // A taken prefix whose first body word is not taken is the last taken
-    // word. The fit run stands for the take here and the load enables, so
-    // that m_rx_ready reaches only the enables.
+    // a taken prefix whose first body word is not taken is the last taken word
     for (i = 0; i < NSRC; i = i + 1) begin
-      if (fit_run[i] && ent_prefix[i] && !body_follows[i]) begin
+      if (taken[i] && ent_prefix[i] && !body_follows[i]) begin
         last_prefix = 1'b1;
         last_length = last_length | ent_word[32*i+:8];
         last_class  = last_class | ent_word[32*i+29+:2];
@@ -199,13 +197,12 @@ module rgl_rx_format #(
     end
   end
 
-  // the first live entry always fits, so a live entry means a take
   always @(posedge clk) begin
     if (!rst_n) begin
       pend_reg <= 1'b0;
     end else if (link_reset) begin
       pend_reg <= 1'b0;
-    end else if (can_load && (|ent_live)) begin
+    end else if (can_load && (|(taken & ~ent_skip))) begin
       pend_reg <= last_prefix;
     end
   end
