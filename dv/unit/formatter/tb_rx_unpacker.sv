@@ -238,6 +238,7 @@ module tb;
   int checked_latency = 0;
   int checked_flits = 0;  // flits whose first body word was checked in R6
   int late_first = 0;  // flits whose first beat holds no body word
+  int drain_start = 0;
   int eligible_misses = 0;
   longint last_progress = 0;
   int packets_done = 0;
@@ -816,6 +817,24 @@ module tb;
     packer.zero_pct = 0;
     packer.long_pct = 0;
     drain();
+
+    // deep drain with arrivals at full rate, after a long stall
+    packer.min_len = 8;
+    packer.max_len = 32;
+    packer.long_pct = 0;
+    packer.pad_pct = 0;
+    packer.short_count_pct = 0;
+    packer.class3_pct = 0;
+    ready_pct = 0;
+    repeat (40) send_at_rate();
+    ready_pct   = 100;
+    drain_start = checked_flits;
+    repeat (600) send_at_rate();
+    $display("DRAIN: %0d of 600 flits delivered on arrival after the stall",
+             checked_flits - drain_start);
+    repeat (8) drive_cycle(0, 0);
+    drain();
+    packer.long_pct = 10;
 
     // exact latency again after backpressure
     packer.min_len = 8;
