@@ -24,14 +24,16 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   l0p_index_wrap l0p_during_replay l0p_retrain_mid l0p_latency \
   regs_map regs_counters regs_retrain regs_interrupts regs_collisions regs_init_epoch \
   credits_update_loss cover_init_link_lost cover_flag_wait_drop cover_sel_queue_full \
-  cover_crossing_same_width
+  cover_crossing_same_width bad_limit_retrain bad_limit_link_lost_traffic
 TOP_SEED ?= 1
 
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
 # coverage-points: cover points that no test reaches yet (README, known issues).
-KNOWN_FAIL ?= coverage-points
+# top-bad_limit_link_lost_traffic: a bad init flit after a link exit mid-flit
+# (README, known issues).
+KNOWN_FAIL ?= coverage-points top-bad_limit_link_lost_traffic
 export KNOWN_FAIL
 
 # MUTANTS

@@ -119,8 +119,22 @@ yet, and known means that it runs and fails for a listed known issue.
        packet spanning three flits whose middle flit is resent, a double loss
      - passes
    * - lane_drop_retrain, retrain_beats_lost, replay_limit_retrain
-     - lane drop, retraining with beats lost, the replay limit
+     - lane drop, retraining with beats lost, the replay limit (with the
+       receiver's bad-flit limit off, since it only receives bad flits)
      - passes
+   * - bad_limit_retrain
+     - runs of ``BAD_LIMIT`` - 1 bad flits with one good flit between (no
+       request), a run of ``BAD_LIMIT`` (one request, ``phy_retrain`` in R5
+       of the flit that reaches the limit), a limit of 5 at the other end, a
+       limit of 0 under 300 bad flits, then a fall of ``phy_link_up`` in the
+       middle of a flit at x4 on a quiet link while 42 beats of each
+       direction are lost. Both receivers fall out of step, the bad-flit
+       limit asks for retraining, and traffic flows again at full width
+     - passes
+   * - bad_limit_link_lost_traffic
+     - the same fall of ``phy_link_up`` at x4 with both sources running,
+       placed in the middle of one of the falling end's flits on ``phy_tx``
+     - known
    * - goodput
      - 1E-3 uncorrectable flits on a 174-cycle round trip, goodput at least
        99% of the error-free figure
@@ -170,7 +184,10 @@ yet, and known means that it runs and fails for a listed known issue.
        model follows each transmitter's width from its announcements and the
        echoes it receives, checks the placement rule and latency at every
        width, the lanes reported idle, and that a wider width starts only on
-       lanes that report ready at both ends.
+       lanes that report ready at both ends. After every shrink of every L0p
+       test, each unused lane must rise on ``phy_lane_idle`` in exactly the
+       cycle after the later of the end's last beat at the old width and R1
+       of the last flit it receives at the old width.
      - passes
    * - l0p_idle_slots
      - idle flit slots (NOP flits and missing beats on ``phy_tx``) per x16 to

@@ -47,6 +47,7 @@ class rgl_reg_map;
     add("HELD_REPEAT", `RGL_REG_HELD_REPEAT, RG_RW, 16, 32'hff, 1);
     add("L0P_REQUEST", `RGL_REG_L0P_REQUEST, RG_RW, 0, 32'h7, 1);  // [31] go reads 0
     add("L0P_STATUS", `RGL_REG_L0P_STATUS, RG_RO, 0, 32'h7f, 0);
+    add("BAD_LIMIT", `RGL_REG_BAD_LIMIT, RG_RW, `RGL_DEF_BAD_LIMIT, 32'hff, 1);
     cnt_name = '{
         "TX_FLITS",
         "TX_NOPS",

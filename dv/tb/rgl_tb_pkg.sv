@@ -14,5 +14,6 @@ package rgl_tb_pkg;
   `include "rgl_ref_model.svh"
   `include "rgl_env.svh"
   `include "rgl_reg_model.svh"
+  `include "rgl_rx_watch.svh"
   `include "rgl_tests.svh"
 endpackage

@@ -23,6 +23,7 @@ class rgl_tests extends rgl_env;
     fork
       clock_loop();
     join_none
+    bl_start();
     case (test_name)
       "clean_traffic": test_clean(delay);
       "latency": test_latency(delay);
@@ -77,6 +78,8 @@ class rgl_tests extends rgl_env;
       "cover_flag_wait_drop": test_cover_flag_wait_drop();
       "cover_sel_queue_full": test_cover_sel_queue_full();
       "cover_crossing_same_width": test_cover_crossing_same_width();
+      "bad_limit_retrain": test_bad_limit_retrain();
+      "bad_limit_link_lost_traffic": test_bad_limit_link_lost_traffic();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -402,4 +405,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_regs.svh"
   `include "rgl_tests_l0p.svh"
   `include "rgl_tests_cover.svh"
+  `include "rgl_tests_bad_limit.svh"
 endclass

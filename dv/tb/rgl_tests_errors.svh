@@ -72,6 +72,27 @@ function void err_expect_ge(int i, int idx, string name, longint want);
                       ));
 endfunction
 
+// RETRAINS: other requests plus the bad-flit retrains the receive watch
+// predicted, and those it could not place for certain
+function void err_expect_retrains(int i, int others);
+  int lo, hi;
+  lo = others + bl_watch.pred_log[i].size();
+  hi = lo + bl_watch.pred_unsure[i].size();
+  if (err_cnt[i][`RGL_CNT_RETRAINS] < lo || err_cnt[i][`RGL_CNT_RETRAINS] > hi)
+    rgl_report::error($sformatf(
+                      "%s: counter RETRAINS reads %0d, expected %0d%s (%0d bad-flit retrains)",
+                      rgl_ref_model::inst(
+                          i
+                      ),
+                      err_cnt[i][`RGL_CNT_RETRAINS],
+                      lo,
+                      hi != lo ? $sformatf(
+                          " to %0d", hi
+                      ) : "",
+                      lo - others
+                      ));
+endfunction
+
 task err_bring_up(int delay, int seed_base);
   err_seed_channels(seed_base);
   bring_up(delay);
@@ -93,7 +114,7 @@ task err_end_checks(bit no_retrain = 1);
     int d;
     d = 1 - i;  // direction received by instance i
     err_expect_eq(i, `RGL_CNT_LINK_DOWNS, "LINK_DOWNS", 0);
-    if (no_retrain) err_expect_eq(i, `RGL_CNT_RETRAINS, "RETRAINS", 0);
+    if (no_retrain) err_expect_retrains(i, 0);
     err_expect_eq(i, `RGL_CNT_TX_FLITS, "TX_FLITS",
                   model.st_tx_new_since_reset[i] + model.st_tx_resend_since_reset[i]);
     err_expect_eq(i, `RGL_CNT_BAD, "BAD", model.st_rx_bad[d]);
@@ -379,8 +400,8 @@ task test_retrain_beats_lost();
   lost = phy.ch[0].dropped_beats + phy.ch[1].dropped_beats - lost;
   err_end_checks(0);
   err_expect(lost >= 60, $sformatf("only %0d beats lost in the channel at the retraining", lost));
-  err_expect_eq(0, `RGL_CNT_RETRAINS, "RETRAINS", 1);
-  err_expect_eq(1, `RGL_CNT_RETRAINS, "RETRAINS", 0);
+  err_expect_retrains(0, 1);
+  err_expect_retrains(1, 0);
   for (int i = 0; i < 2; i++) err_expect_ge(i, `RGL_CNT_GBN_RESENDS, "GBN_RESENDS", 1);
   expect_reg(0, `RGL_REG_INT_STATUS, 32'h10, 32'h10, "INT_STATUS RETRAIN bit");
 endtask
@@ -592,22 +613,32 @@ endtask
 // The replay limit: every flit from A to B is lost on a noisy lane that the
 // PHY does not notice, so A's replay timer (200 cycles) expires REPLAY_LIMIT
 // times in a row without progress and A requests retraining, which also
-// retrains the lane.
+// retrains the lane. B's bad-flit limit is turned off, because B receives
+// nothing but bad flits for 800 cycles and more, so any limit up to 255
+// would ask for retraining first.
 task test_replay_limit_retrain();
   int base_req;
-  longint deadline;
+  longint deadline, t0;
   err_bring_up(20, 121);
   write_reg(0, `RGL_REG_REPLAY_TIMER, 200);
+  bl_set_limit(1, 0);
   set_traffic(10, 10, 1, 256, 90, -1);
   src[0].enable = 1;
   src[1].enable = 1;
   wait_cycles(500);
   base_req = phy.requested_trainings;
   rgl_report::info("lane 3 of A to B carries noise until the next retraining");
+  t0 = now;
   phy.ch[0].lane_drop(3, now + 100000);
   deadline = now + 4000;
   while (phy.requested_trainings == base_req && now < deadline) wait_cycles(1);
   err_expect(phy.requested_trainings == base_req + 1, "no retrain request within 4,000 cycles");
+  err_expect(bl_watch.max_run[1] >= 800, $sformatf(
+             "case not reached: longest run of bad flits at B %0d, 800 or more intended",
+             bl_watch.max_run[1]
+             ));
+  err_expect(bl_watch.predicted(0, t0, now, 0) == 0 && bl_watch.predicted(1, t0, now, 0) == 0,
+             "a bad-flit retrain was predicted before the replay limit was reached");
   wait_cycles(1500);
   err_finish_traffic(300, max_cycles);
   err_end_checks(0);
@@ -644,8 +675,8 @@ task test_error_mix();
   wait_cycles(2000);
   err_finish_traffic(300, max_cycles);
   err_end_checks(0);
-  err_expect_eq(0, `RGL_CNT_RETRAINS, "RETRAINS", 0);
-  err_expect_eq(1, `RGL_CNT_RETRAINS, "RETRAINS", 1);
+  err_expect_retrains(0, 0);
+  err_expect_retrains(1, 1);
   for (int d = 0; d < 2; d++)
     err_expect(model.st_rx_bad[d] >= 10, $sformatf(
                "direction %0d: only %0d bad flits", d, model.st_rx_bad[d]));

@@ -177,6 +177,7 @@ function void rg_note_write(int i, bit [11:0] addr, bit [31:0] d, bit [3:0] strb
     `RGL_REG_REPLAY_TIMER: rg_trk.timer_val[i] = nv;
     `RGL_REG_REPLAY_LIMIT: rg_trk.limit_val[i] = nv;
     `RGL_REG_HOLD_ROOM: model.hold_room[i] = nv;
+    `RGL_REG_BAD_LIMIT: bl_watch.set_limit(i, nv, cyc);
     default: ;
   endcase
 endfunction
@@ -803,6 +804,7 @@ endtask
 task test_regs_retrain();
   rgl_apb_req r;
   int n0;
+  longint t_black;
   bit [31:0] v;
   rg_start();
   err_seed_channels(812);
@@ -839,23 +841,34 @@ task test_regs_retrain();
   rg_expect(0, `RGL_REG_CONTROL, '1, 0, "CONTROL after a retrain request");
   wait_cycles(600);
 
-  // replay limit during an acknowledgement blackout towards A
+  // replay limit during an acknowledgement blackout towards A. The blackout
+  // is a run of 700 bad flits at A, which any bad-flit limit up to 255 would
+  // end first, so A's BAD_LIMIT is 0 for its length.
   rg_sources(0);
   rg_wait_quiet(100);
   rg_wr(0, `RGL_REG_REPLAY_TIMER, 120);
   rg_wr(0, `RGL_REG_REPLAY_LIMIT, 2);
+  rg_wr(0, `RGL_REG_BAD_LIMIT, 0);
   src[0].enable = 1;
   wait_cycles(50);
+  t_black = now;
   phy.ch[1].uncorrectable_flits(700);
   wait_cycles(900);
   rg_sources(0);
   rg_wait_quiet(100);
   rg_wr(0, `RGL_REG_REPLAY_TIMER, `RGL_DEF_REPLAY_TIMER);
   rg_wr(0, `RGL_REG_REPLAY_LIMIT, `RGL_DEF_REPLAY_LIMIT);
+  rg_wr(0, `RGL_REG_BAD_LIMIT, `RGL_DEF_BAD_LIMIT);
   rg_check(rg_trk.predicted_retrains[0] >= 1, "case not reached: the replay limit was not reached");
+  rg_check(bl_watch.max_run[0] >= 200, $sformatf(
+           "case not reached: longest run of bad flits at A %0d, 200 or more intended",
+           bl_watch.max_run[0]
+           ));
+  rg_check(bl_watch.predicted(0, t_black, now, 0) == 0 && bl_watch.predicted(1, t_black, now, 0
+           ) == 0, "a bad-flit retrain was predicted during the acknowledgement blackout");
   rg_check(rg_trk.ev[0][`RGL_CNT_RETRAINS].size() == n0 + 1 + rg_trk.predicted_retrains[0],
            $sformatf(
-           "A: %0d retrain requests, expected %0d (one by software, %0d by the replay limit)",
+           "A: %0d retrain requests, expected %0d (one by software, %0d by the replay limit, none by the bad-flit limit)",
            rg_trk.ev[0][`RGL_CNT_RETRAINS].size() - n0,
            1 + rg_trk.predicted_retrains[0],
            rg_trk.predicted_retrains[0]
