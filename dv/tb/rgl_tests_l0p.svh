@@ -127,7 +127,8 @@ endtask
 
 // Unused lanes are reported idle at both ends. An end's lanes go idle once
 // its receiver has switched too, a channel delay after the partner's
-// transmitter, so the check allows that delay and 64 cycles more.
+// transmitter, so the wait allows that delay and 64 cycles more; the cycle
+// of a shrink's rise is then checked exactly.
 task l0p_expect_lanes(int code, string what);
   bit [TB_LANES-1:0] want;
   longint last, deadline;
@@ -158,6 +159,124 @@ task l0p_expect_lanes(int code, string what);
                         want,
                         last
                         ));
+  for (int i = 0; i < 2; i++) l0p_expect_idle_rise(i, code, what);
+endtask
+
+// SHRINK: THE CYCLE phy_lane_idle RISES
+// A lane that the new width does not use rises on phy_lane_idle of instance
+// i in the cycle after the later of its own last beat at the old width on
+// phy_tx and R1 of the last flit it receives at the old width, as framed by
+// the receive watch. Each switch of the end's transmitter is looked at
+// once.
+int l0p_tx_seen[2];
+int l0p_rises_checked;
+
+task l0p_expect_idle_rise(int i, int code, string what);
+  int nw, ntx, k, ow_tx, ow_rx;
+  longint c_tx, tx_last, rx_r1, prev, rise, first, early, t_end;
+  nw  = TB_LANES >> code;
+  ntx = model.sw_cycle[i].size();
+  // a new switch of this end's transmitter to the width, not undone by a
+  // retraining since
+  if (ntx == l0p_tx_seen[i]) return;
+  l0p_tx_seen[i] = ntx;
+  if (model.sw_lanes[i][ntx-1] != nw) return;
+  c_tx = model.sw_cycle[i][ntx-1];
+  if (bl_watch.ready_fell(i, c_tx - 16, now)) return;
+  prev = ntx > 1 ? model.sw_cycle[i][ntx-2] : 0;
+  ow_tx = (ntx > 1 && !bl_watch.ready_fell(i, prev, c_tx)) ? model.sw_lanes[i][ntx-2] : TB_LANES;
+  // the receive switch of the same change: the last one to the width, from
+  // a little before this end's own switch on
+  k = -1;
+  for (int j = bl_watch.sw_r1[i].size() - 1; j >= 0 && k < 0; j--)
+    if (bl_watch.sw_to[i][j] == nw && bl_watch.sw_r1[i][j] > c_tx - 400) k = j;
+  if (k < 0) begin
+    if (ow_tx > nw)
+      rgl_report::error($sformatf(
+                        "%s: %s: shrink to %s on phy_tx in cycle %0d, but no receive switch to it",
+                        what,
+                        rgl_ref_model::inst(
+                            i
+                        ),
+                        l0p_x(
+                            code
+                        ),
+                        c_tx
+                        ));
+    return;
+  end
+  ow_rx = bl_watch.sw_from[i][k];
+  if (ow_tx <= nw && ow_rx <= nw) return;
+  tx_last = bl_watch.tx_before(i, c_tx);
+  rx_r1   = bl_watch.sw_r1[i][k];
+  if (bl_watch.ready_fell(i, (c_tx < rx_r1 ? c_tx : rx_r1) - 16, now)) begin
+    rgl_report::info($sformatf(
+                     "%s: %s: retraining near the shrink, lane idle cycle not checked",
+                     what,
+                     rgl_ref_model::inst(
+                         i
+                     )
+                     ));
+    return;
+  end
+  for (int l = nw; l < TB_LANES; l++) begin
+    t_end = -1;
+    if (l < ow_tx) t_end = tx_last;
+    if (l < ow_rx && rx_r1 > t_end) t_end = rx_r1;
+    if (t_end < 0) continue;
+    rise  = t_end + 1;
+    // the last cycle in which the lane was in use, and any earlier idle cycle
+    first = -1;
+    early = -1;
+    for (longint t = bl_watch.seen_upto; t >= t_end - 200 && t >= 0; t--)
+    if (bl_watch.idle_hist[i][t%rgl_rx_watch::HIST][l] == 0) begin
+      first = t + 1;
+      break;
+    end
+    for (longint t = t_end - 200; t < first - 1; t++)
+    if (t >= 0 && early < 0 && bl_watch.idle_hist[i][t%rgl_rx_watch::HIST][l] == 1) early = t;
+    if (early >= 0)
+      rgl_report::error($sformatf(
+                        "%s: %s: lane %0d idle on phy_lane_idle in cycle %0d, before the shrink left it (expected from %0d)",
+                        what,
+                        rgl_ref_model::inst(
+                            i
+                        ),
+                        l,
+                        early,
+                        rise
+                        ));
+    else if (first != rise)
+      rgl_report::error($sformatf(
+                        "%s: %s: lane %0d rises on phy_lane_idle in cycle %0d, expected %0d (last beat at x%0d on phy_tx in %0d, R1 of the last flit at x%0d received in %0d)",
+                        what,
+                        rgl_ref_model::inst(
+                            i
+                        ),
+                        l,
+                        first,
+                        rise,
+                        ow_tx,
+                        tx_last,
+                        ow_rx,
+                        rx_r1
+                        ));
+  end
+  l0p_rises_checked++;
+  rgl_report::info($sformatf(
+                   "%s: %s: lanes %0d to %0d idle from cycle %0d (last beat at x%0d on phy_tx in %0d, R1 of the last flit at x%0d received in %0d)",
+                   what,
+                   rgl_ref_model::inst(
+                       i
+                   ),
+                   nw,
+                   (ow_tx > ow_rx ? ow_tx : ow_rx) - 1,
+                   (tx_last > rx_r1 ? tx_last : rx_r1) + 1,
+                   ow_tx,
+                   tx_last,
+                   ow_rx,
+                   rx_r1
+                   ));
 endtask
 
 // Wait until both transmitters send at the width, then for the width
@@ -218,6 +337,9 @@ task l0p_finish_traffic();
 endtask
 
 function void l0p_width_table(string what);
+  rgl_report::info(
+      $sformatf("%s: %0d shrinks checked for the cycle phy_lane_idle rises", what, l0p_rises_checked
+      ));
   for (int d = 0; d < 2; d++)
   rgl_report::info($sformatf(
                    "%s %s: new flits x16 %0d x8 %0d x4 %0d x2 %0d x1 %0d; exact Tx %0d/%0d/%0d/%0d/%0d, exact Rx %0d/%0d/%0d/%0d/%0d; switches %0d, announcements %0d",
