@@ -197,6 +197,16 @@ class rgl_rx_watch;
       if (active && lp.count <= TB_PAY_WORDS && lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL &&
           lp.msg[`RGL_MSG_SUB] == `RGL_SUB_L0P && lp.msg[`RGL_L0P_OP] == `RGL_L0P_OP_ANNOUNCE &&
           !(done_v[i] && done_ep[i] == lp.msg[`RGL_L0P_EPOCH])) begin
+        rgl_report::debug($sformatf(
+                          "receive watch %s: announcement of index %0d, x%0d, epoch %0d armed at flit index %0d",
+                          rgl_ref_model::inst(
+                              i
+                          ),
+                          lp.msg[`RGL_L0P_INDEX],
+                          TB_LANES >> lp.msg[`RGL_L0P_WIDTH],
+                          lp.msg[`RGL_L0P_EPOCH],
+                          idx[i]
+                          ));
         arm_v[i] = 1;
         arm_idx[i] = lp.msg[`RGL_L0P_INDEX];
         arm_code[i] = lp.msg[`RGL_L0P_WIDTH];
@@ -209,6 +219,15 @@ class rgl_rx_watch;
       done_v[i]  = 1;
       done_ep[i] = arm_ep[i];
       if ((TB_LANES >> arm_code[i]) != w[i]) begin
+        rgl_report::debug($sformatf(
+                          "receive watch %s: flit index %0d at x%0d from the flit after cycle %0d",
+                          rgl_ref_model::inst(
+                              i
+                          ),
+                          idx[i],
+                          TB_LANES >> arm_code[i],
+                          n
+                          ));
         sw_r1[i].push_back(n + 1);
         sw_from[i].push_back(w[i]);
         sw_to[i].push_back(TB_LANES >> arm_code[i]);
