@@ -38,6 +38,8 @@ class rgl_rx_watch;
   bit arm_ep[2];
   bit done_v[2];
   bit done_ep[2];
+  longint ann_eff[2][$];  // announcements received, by the cycle they take effect
+  bit [21:0] ann_msg[2][$];
   int out_of_step[2];  // flits framed differently from the sender's framing
 
   // receive switches: R1 of the last flit at the old width, old and new lanes
@@ -138,6 +140,8 @@ class rgl_rx_watch;
       idx[i] = 0;
       arm_v[i] = 0;
       done_v[i] = 0;
+      ann_eff[i].delete();
+      ann_msg[i].delete();
     end
     s = n - delay;
     same = s >= 0 && tx_cyc[1-i][s%256] == s && tx_beat[1-i][s%256] == p && sent_w == w[i] &&
@@ -194,26 +198,16 @@ class rgl_rx_watch;
       good[i]++;
       run[i] = 0;
       run_unsure[i] = 0;
+      // an announcement takes effect in R4, so one that arrives just
+      // before the armed index does not move it
       if (active && lp.count <= TB_PAY_WORDS && lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL &&
-          lp.msg[`RGL_MSG_SUB] == `RGL_SUB_L0P && lp.msg[`RGL_L0P_OP] == `RGL_L0P_OP_ANNOUNCE &&
-          !(done_v[i] && done_ep[i] == lp.msg[`RGL_L0P_EPOCH])) begin
-        rgl_report::debug($sformatf(
-                          "receive watch %s: announcement of index %0d, x%0d, epoch %0d armed at flit index %0d",
-                          rgl_ref_model::inst(
-                              i
-                          ),
-                          lp.msg[`RGL_L0P_INDEX],
-                          TB_LANES >> lp.msg[`RGL_L0P_WIDTH],
-                          lp.msg[`RGL_L0P_EPOCH],
-                          idx[i]
-                          ));
-        arm_v[i] = 1;
-        arm_idx[i] = lp.msg[`RGL_L0P_INDEX];
-        arm_code[i] = lp.msg[`RGL_L0P_WIDTH];
-        arm_ep[i] = lp.msg[`RGL_L0P_EPOCH];
+          lp.msg[`RGL_MSG_SUB] == `RGL_SUB_L0P && lp.msg[`RGL_L0P_OP] == `RGL_L0P_OP_ANNOUNCE) begin
+        ann_eff[i].push_back(n + 4);
+        ann_msg[i].push_back(lp.msg);
       end
     end
     idx[i] = (idx[i] + 1) % TB_FIDX_MOD;
+    take_announcements(i, n);
     if (arm_v[i] && idx[i] == arm_idx[i]) begin
       arm_v[i]   = 0;
       done_v[i]  = 1;
@@ -233,6 +227,32 @@ class rgl_rx_watch;
         sw_to[i].push_back(TB_LANES >> arm_code[i]);
         w[i] = TB_LANES >> arm_code[i];
       end
+    end
+  endfunction
+
+  // announcements in effect by cycle n, unless their epoch is that of the
+  // last change carried out
+  function void take_announcements(int i, longint n);
+    bit [21:0] m;
+    while (ann_eff[i].size() != 0 && ann_eff[i][0] <= n) begin
+      m = ann_msg[i][0];
+      void'(ann_eff[i].pop_front());
+      void'(ann_msg[i].pop_front());
+      if (done_v[i] && done_ep[i] == m[`RGL_L0P_EPOCH]) continue;
+      rgl_report::debug($sformatf(
+                        "receive watch %s: announcement of index %0d, x%0d, epoch %0d armed at flit index %0d",
+                        rgl_ref_model::inst(
+                            i
+                        ),
+                        m[`RGL_L0P_INDEX],
+                        TB_LANES >> m[`RGL_L0P_WIDTH],
+                        m[`RGL_L0P_EPOCH],
+                        idx[i]
+                        ));
+      arm_v[i] = 1;
+      arm_idx[i] = m[`RGL_L0P_INDEX];
+      arm_code[i] = m[`RGL_L0P_WIDTH];
+      arm_ep[i] = m[`RGL_L0P_EPOCH];
     end
   endfunction
 

@@ -775,8 +775,10 @@ task test_l0p_corrupt();
   wait_cycles(200);
 
   // B's echo of A's announcement lost: A stays at x16, B's receiver
-  // switches, and the bad flits end in retraining at full width
-  // a shorter replay timer reaches the replay limit sooner
+  // switches, and the bad flits end in retraining at full width by the
+  // bad-flit limit. The replay timers are shortened as before, so that a
+  // retraining missed by the bad-flit limit still comes, by the replay
+  // limit, and is caught below.
   write_reg(0, `RGL_REG_REPLAY_TIMER, 200);
   write_reg(1, `RGL_REG_REPLAY_TIMER, 200);
   model.rx_unsync[0] = 1;
@@ -785,15 +787,19 @@ task test_l0p_corrupt();
   phy.ch[1].target(rgl_channel::TGT_L0P, 1, `RGL_L0P_OP_ECHO);
   l0p_request(0, 1, 0);
   begin
-    longint deadline;
+    longint deadline, from;
     int t0;
     t0 = phy.trainings;
+    from = now;
     deadline = now + 12000;
     while (phy.trainings == t0 && now < deadline) wait_cycles(1);
     if (phy.ch[1].tgt_hits != hits + 1)
       rgl_report::error("B's echo was not lost (case not reached)");
     if (phy.trainings == t0) finish("no retraining within 12000 cycles after B's echo was lost");
     rgl_report::info($sformatf("retraining after the lost echo in cycle %0d", now));
+    wait_cycles(10);
+    if (bl_expect_only_predicted(from, now, "retraining after the lost echo") == 0)
+      rgl_report::error("retraining after the lost echo: not asked for by the bad-flit limit");
   end
   phy.ch[1].clear_errors();
   wait_link(20000, "retraining after the lost echo");
