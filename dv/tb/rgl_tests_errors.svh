@@ -654,7 +654,9 @@ endtask
 
 // Everything at once, with client backpressure: BER 1E-5, DFE and
 // cross-lane bursts, uncorrectable flits at 3E-3, a lane drop with
-// retraining and a software retraining, NAK_RETRY 100 at both ends.
+// retraining and a software retraining, NAK_RETRY 100 at both ends. The
+// lane drop can give A a run of BAD_LIMIT bad flits before the PHY notices
+// it, so A's retrain requests are those the receive watch predicts.
 task test_error_mix();
   err_bring_up(45, 131);
   write_reg(0, `RGL_REG_NAK_RETRY, 100);
