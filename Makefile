@@ -34,7 +34,9 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   link_loss_mid_flit \
   three_gaps_lost_nak \
   soak_1e2 \
-  rx_rate_after_stall
+  rx_rate_after_stall \
+  bad_limit_retrain \
+  bad_limit_link_lost_traffic
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
 # macros and their simulation models in dv/models
@@ -47,9 +49,10 @@ endif
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
 # coverage-points: cover points that no test reaches yet (README, known issues).
-# small-NAME: the small build does not run end to end yet (README, known
-# issues); each leaves this list once it passes.
-KNOWN_FAIL ?= coverage-points $(addprefix small-,$(TOP_TESTS))
+# small-NAME: small-build checks not yet passing (README, known issues).
+# top-bad_limit_link_lost_traffic: a bad init flit after a link exit mid-flit
+# (README, known issues).
+KNOWN_FAIL ?= coverage-points top-bad_limit_link_lost_traffic $(addprefix small-,$(TOP_TESTS))
 export KNOWN_FAIL
 
 # MUTANTS

@@ -23,6 +23,7 @@ class rgl_tests extends rgl_env;
     fork
       clock_loop();
     join_none
+    bl_start();
     case (test_name)
       "clean_traffic": test_clean(delay);
       "latency": test_latency(delay);
@@ -87,6 +88,8 @@ class rgl_tests extends rgl_env;
       "three_gaps_lost_nak": test_three_gaps_lost_nak();
       "soak_1e2": test_soak_1e2();
       "rx_rate_after_stall": test_rx_rate_after_stall();
+      "bad_limit_retrain": test_bad_limit_retrain();
+      "bad_limit_link_lost_traffic": test_bad_limit_link_lost_traffic();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -413,4 +416,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_l0p.svh"
   `include "rgl_tests_cover.svh"
   `include "rgl_tests_linkdown.svh"
+  `include "rgl_tests_bad_limit.svh"
 endclass
