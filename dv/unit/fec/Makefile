@@ -5,6 +5,10 @@ FEC_LIST = dv/unit/fec/fec.f
 VECTORS = dv/tests/cases/fec
 SEEDS ?= 1 2 3
 LANE_BUILDS ?= 16 4
+# The flit harness drives whole flits, which only the large build's units take.
+# On the small build both units work in beats and are tested by the beat
+# harness below (the receive unit through rgl_rx_fec) and at the top level.
+SIM_LANES ?= 16
 VERILATOR ?= verilator
 VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4
 
@@ -12,7 +16,8 @@ VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j
 VL_COV_FLAGS ?=
 VL_COV_RUN ?=
 DUTS = rgl_tx_protect rgl_rx_fec
-FEC_RTL = rtl/rgl_crc64_bytes.v rtl/rgl_rs_parity.v rtl/rgl_rs_correct.v
+FEC_RTL = rtl/rgl_crc64_bytes.v rtl/rgl_rs_parity.v rtl/rgl_rs_correct.v \
+  rtl/rgl_rs_beat_remainder.v rtl/rgl_tx_beat_protect.v
 # the receive unit holds the flit datapath of the large build and the beat FEC of the small one
 RX_FEC_RTL = rtl/rgl_rx_flit_fec.v rtl/rgl_rs_beat_syndrome.v rtl/rgl_rs_beat_correct.v \
   rtl/rgl_rx_beat_crc_term.v rtl/rgl_rx_beat_fec.v
@@ -36,7 +41,7 @@ test: test-sim test-verilator
 # Every run starts both units from a random register state drawn from its seed.
 test-sim:
 	@st=0; \
-	$(foreach lanes,$(LANE_BUILDS),$(foreach seed,$(SEEDS), \
+	$(foreach lanes,$(SIM_LANES),$(foreach seed,$(SEEDS), \
 	  $(call check,fec-x$(lanes)-sim-$(seed),$(call sim_run,fec-x$(lanes)-sim-$(seed),$(seed),$(call sim_args,$(lanes),$(seed)))))) \
 	$(foreach seed,$(SEEDS), \
 	  $(call check,fec-beat-sim-$(seed),$(call sim_run,fec-beat-sim-$(seed),$(seed),$(call beat_sim_args,$(seed))))) \
@@ -44,7 +49,7 @@ test-sim:
 
 test-verilator:
 	@st=0; \
-	$(foreach lanes,$(LANE_BUILDS), \
+	$(foreach lanes,$(SIM_LANES), \
 	  $(call check,fec-x$(lanes)-verilator-build,cd $(ROOT) && mkdir -p $(FEC_BUILD) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) +define+FEC_LANES=$(lanes) -f $(FEC_LIST) --top-module tb -Mdir $(FEC_BUILD)/verilator_x$(lanes) -o vtb) \
 	  $(foreach seed,$(SEEDS),$(call check,fec-x$(lanes)-verilator-$(seed),cd $(ROOT) && $(FEC_BUILD)/verilator_x$(lanes)/vtb +verilator+seed+$(seed) +vectors=$(VECTORS) $(call VL_COV_RUN,fec-x$(lanes)-$(seed)) && grep -q '^PASS' $(LOG_DIR)/fec-x$(lanes)-verilator-$(seed).log))) \
 	$(call check,fec-beat-verilator-build,cd $(ROOT) && mkdir -p $(FEC_BUILD) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) -f $(BEAT_LIST) --top-module tb_beat -Mdir $(FEC_BUILD)/verilator_beat -o vtb) \

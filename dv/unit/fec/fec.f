@@ -2,6 +2,8 @@
 rtl/rgl_crc64_bytes.v
 rtl/rgl_rs_parity.v
 rtl/rgl_rs_correct.v
+rtl/rgl_rs_beat_remainder.v
+rtl/rgl_tx_beat_protect.v
 rtl/rgl_tx_protect.v
 rtl/rgl_rs_beat_syndrome.v
 rtl/rgl_rs_beat_correct.v
