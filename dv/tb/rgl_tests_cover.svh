@@ -261,7 +261,7 @@ task test_cover_sel_queue_full();
   cv_expect(
       model.tx_w[0] < model.tx_w[1], $sformatf(
       "case not reached: A at x%0d is not narrower than B at x%0d", model.tx_w[0], model.tx_w[1]));
-  bpf = TB_LANES / model.tx_w[0];
+  bpf = 16 / model.tx_w[0];
 
   // LOSS OF A RUN OF FLITS
   write_reg(0, `RGL_REG_REPLAY_TIMER, 16'hffff);

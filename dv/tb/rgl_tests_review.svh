@@ -528,7 +528,8 @@ endtask
 
 // CASE 5: CLIENTS THAT HOLD NON-POSTED REQUESTS
 // Each client issues reads up to 96 outstanding, stores at most 64 of the
-// partner's requests, answers each after a service time of up to 200 cycles
+// partner's requests (a quarter of the non-posted header pool; 24 and 16 on
+// the small build), answers each after a service time of up to 200 cycles
 // and frees its entry, with a pulse of m_rx_np_done, only when the completion
 // is accepted. m_rx_ready is high while the presented beat's requests fit in
 // the store. No deadlock, and every packet arrives.
@@ -545,8 +546,8 @@ task test_review_np_deadlock(bit store_at_pool = 0);
   rv_np_hdr_check = 1;
   for (int i = 0; i < 2; i++) begin
     cl[i] = new();
-    cl[i].store_cap = store_at_pool ? RV_NP_HDR : 64;
-    cl[i].tags = store_at_pool ? 1 << 30 : 96;
+    cl[i].store_cap = store_at_pool ? RV_NP_HDR : RV_NP_HDR / 4;
+    cl[i].tags = store_at_pool ? 1 << 30 : RV_NP_HDR * 3 / 8;
     cl[i].service_max = store_at_pool ? 400 : 200;
     cl[i].reads_left = reads;
     cl[i].writes_left = reads / 10;
