@@ -275,17 +275,29 @@ endtask
 // One run: an error-free window, then a window with errors, of the same
 // saturating traffic (bodies of 8 to 256 words, m_rx_ready high). Goodput is
 // body words delivered on m_rx per cycle.
+// The 0.99 target is the large build's. The small build runs the same case
+// on its own round trip of 44 flits, with windows of as many flits, and its
+// figure is reported without a target. Both builds fail on a hang, a loss or
+// an error-free window below 50 of the 59 words a flit carries per flit time.
 task test_goodput();
-  int window;
+  int window, delay, bpf;
+  real peak;
   longint w0[2], w1[2];
   int nop0[2], nop1[2], lagn[2], lagn0[2], full1[2];
   longint lags[2], lags0[2];
   real clean[2], noisy[2], ratio[2];
-  if (!$value$plusargs("window=%d", window)) window = 10000;
+  bpf = tb_beats_of(0);
+  peak = real'(TB_PAY_WORDS) / bpf;
+  if (!$value$plusargs("window=%d", window)) window = 10000 * bpf;
+  // the watchdog's 60,000 cycles cover two windows of 10,000
+  if (max_cycles < 2 * window + 40000) max_cycles = 2 * window + 40000;
   // channel 80 cycles each way; with the 3-cycle transmit and 4-cycle
   // receive pipelines of both ends the loop from a flit's departure to the
   // effect of its answer is 2 x 80 + 2 x 7 = 174 cycles
-  err_bring_up(80, 41);
+  // On the small build 44 flits take 176 cycles. Its Tx latency of 7 and Rx
+  // latency of 9 from the first beat leave 72 cycles each way.
+  delay = TB_SMALL ? 72 : 80;
+  err_bring_up(delay, 41);
   err_saturate(8, 256);
   wait_cycles(1000);
   for (int d = 0; d < 2; d++) begin
@@ -301,7 +313,8 @@ task test_goodput();
     lags0[d] = model.st_ack_lag_sum[d] - lags0[d];
     lagn0[d] = model.st_ack_lag_n[d] - lagn0[d];
   end
-  for (int d = 0; d < 2; d++) phy.ch[d].uncorr_rate = 1.0e-3;
+  // the channel's rate is per beat
+  for (int d = 0; d < 2; d++) phy.ch[d].uncorr_rate = 1.0e-3 / bpf;
   wait_cycles(1000);
   for (int d = 0; d < 2; d++) begin
     w1[d] = snk[1-d].words;
@@ -330,18 +343,27 @@ task test_goodput();
         d ? "B to A" : "A to B", nop0[d], nop1[d], full1[d],
         real'(lags0[d]) / (lagn0[d] ? lagn0[d] : 1), real'(lags[d]) / (lagn[d] ? lagn[d] : 1),
         model.st_ack_lag_max[d]);
-    err_expect(ratio[d] >= 0.99, $sformatf(
-               "direction %0d: goodput %0.4f of the error-free figure, below 0.99", d, ratio[d]));
-    err_expect(clean[d] > 50.0, $sformatf(
-               "direction %0d: error-free run only %0.2f words/cycle, not saturated", d, clean[d]));
+    if (TB_SMALL)
+      $display("RESULT goodput %s on the small build: %0.4f of the error-free figure (no target)",
+               d ? "B to A" : "A to B", ratio[d]);
+    else
+      err_expect(ratio[d] >= 0.99, $sformatf(
+                 "direction %0d: goodput %0.4f of the error-free figure, below 0.99", d, ratio[d]));
+    err_expect(model.st_rx_bad[d] >= 1, $sformatf(
+               "direction %0d: case not reached, no uncorrectable flit in the window with errors", d));
+    err_expect(clean[d] > 50.0 / bpf, $sformatf(
+               "direction %0d: error-free run only %0.2f words/cycle of %0.2f, not saturated",
+               d, clean[d], peak));
   end
   err_finish_traffic(0, 20000);
   err_end_checks();
 endtask
 
-// A lane fails: noise for 20 cycles, then the PHY retrains both ends, with a
+// A lane fails: it carries noise, then the PHY retrains both ends, with a
 // different channel delay after training.
 task test_lane_drop_retrain();
+  int lane;
+  lane = 5 % TB_LANES;
   err_bring_up(24, 51);
   set_traffic(10, 10, 1, 256, 90, -1);
   src[0].enable = 1;
@@ -349,10 +371,11 @@ task test_lane_drop_retrain();
   wait_cycles(1500);
   phy.ch[0].next_delay = 57;
   phy.ch[1].next_delay = 57;
-  rgl_report::info("lane 5 of A to B drops");
+  rgl_report::info($sformatf("lane %0d of A to B drops", lane));
   // noise for longer than the channel delay, so that noisy beats arrive
   // before the retraining empties the channel
-  phy.lane_drop_retrain(0, 5, now, 50);
+  // noisy beats reach the receiver for 26 flit times on either build
+  phy.lane_drop_retrain(0, lane, now, 24 + 26 * tb_beats_of(0));
   wait_cycles(1500);
   err_finish_traffic(500, max_cycles);
   err_end_checks();
@@ -638,7 +661,9 @@ task test_error_mix();
   wait_cycles(2000);
   phy.ch[0].next_delay = 70;
   phy.ch[1].next_delay = 70;
-  phy.lane_drop_retrain(1, 9, now, 90);
+  // noisy beats of lane 9 (lane 1 on the small build) reach A for 45 flit
+  // times before the PHY retrains
+  phy.lane_drop_retrain(1, 9 % TB_LANES, now, 45 + 45 * tb_beats_of(0));
   wait_cycles(2000);
   write_reg(1, `RGL_REG_CONTROL, 32'h1);
   wait_cycles(2000);
