@@ -555,7 +555,7 @@ task test_soak_1e2();
   wait_cycles(window);
   for (int d = 0; d < 2; d++) clean[d] = real'(snk[1-d].words - w0[d]) / window;
   for (int d = 0; d < 2; d++) begin
-    phy.ch[d].uncorr_rate = 1.0e-2;
+    phy.ch[d].uncorr_rate = 1.0e-2 / tb_beats_of(0);  // per beat
     base_new[d] = model.st_tx_new[d];
     w1[d] = snk[1-d].words;
   end
