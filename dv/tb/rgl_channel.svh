@@ -42,6 +42,7 @@ class rgl_channel;
   real uncorr_rate = 0.0;  // uncorrectable flits per beat
   bit correctable_only;  // bursts limited to one byte per interleave
   real correctable_rate = 0.0;  // correctable error events per beat
+  bit correctable_in_flit;  // the flit being pushed already has its event
 
   // ONE-SHOT INJECTION STATE
   int dfe_lane = -1;
@@ -196,6 +197,7 @@ class rgl_channel;
       tx_prev[l] = 0;
       rx_prev[l] = 0;
     end
+    correctable_in_flit = 0;
     if (next_delay > 0) begin
       set_delay(next_delay);
       next_delay = -1;
@@ -230,6 +232,7 @@ class rgl_channel;
     uncorr_rate = 0.0;
     correctable_rate = 0.0;
     correctable_only = 0;
+    correctable_in_flit = 0;
     tgt_mode = TGT_NONE;
   endfunction
 
@@ -375,8 +378,14 @@ class rgl_channel;
         for (int w = 0; w < 4; w++) sym[128*drop_lane+32*w+:32] = rand32();
       end else drop_lane = -1;
     end
+    // Two events in different beats of one flit can hit one interleave, so a
+    // flit of several beats takes at most one event.
     if (correctable_only) begin
-      if (chance(correctable_rate)) correctable_event(sym);
+      if (!correctable_in_flit && chance(correctable_rate)) begin
+        correctable_event(sym);
+        correctable_in_flit = 1;
+      end
+      if (tx_last) correctable_in_flit = 0;
       return;
     end
     // random DFE bursts, each in one lane
