@@ -661,9 +661,7 @@ task test_error_mix();
   wait_cycles(2000);
   phy.ch[0].next_delay = 70;
   phy.ch[1].next_delay = 70;
-  // noisy beats of lane 9 (lane 1 on the small build) reach A for 45 flit
-  // times before the PHY retrains
-  phy.lane_drop_retrain(1, 9 % TB_LANES, now, 45 + 45 * tb_beats_of(0));
+  phy.lane_drop_retrain(1, 9, now, 90);
   wait_cycles(2000);
   write_reg(1, `RGL_REG_CONTROL, 32'h1);
   wait_cycles(2000);
