@@ -247,24 +247,36 @@ class rgl_tests extends rgl_env;
       if (e) rgl_report::error($sformatf("%s: write to ID gave PSLVERR", rgl_ref_model::inst(i)));
       expect_reg(i, `RGL_REG_ID, '1, TB_ID_VALUE, "ID after a write");
       // a write clears a counter in a cycle in which it also counts
-      begin
+      // On the small build a NOP flit counts once in 4 cycles, at a beat the
+      // ports do not show, so the read may give span / 4 rounded either way.
+      // There the read follows 8 cycles later, and four pairs at staggered
+      // phases make one clear meet a count.
+      for (int k = 0; k < (TB_SMALL ? 4 : 1); k++) begin
         rgl_apb_req w, r;
-        longint span;
+        longint span, lo, hi;
         w = apb[i].push(1, `RGL_REG_CNT_BASE + 4 * `RGL_CNT_TX_NOPS, 32'h0, 4'h0);
+        if (TB_SMALL) begin
+          apb_wait(w);
+          wait_cycles(8 + k);
+        end
         r = apb[i].push(0, `RGL_REG_CNT_BASE + 4 * `RGL_CNT_TX_NOPS);
         apb_wait(r);
         wait_cycles(16);
         span = r.done_cycle - w.done_cycle;
+        lo = span / tb_beats_of(0);
+        hi = (span + tb_beats_of(0) - 1) / tb_beats_of(0);
         if (model.nop_run(i, w.done_cycle - 12, r.done_cycle + 12)) begin
-          if (r.slverr || r.rdata != span)
+          if (r.slverr || r.rdata < lo || r.rdata > hi)
             rgl_report::error($sformatf(
-                              "%s: TX_NOPS reads %0d %0d cycles after a clearing write while a NOP leaves every cycle, expected %0d",
+                              "%s: TX_NOPS reads %0d %0d cycles after a clearing write while a NOP leaves every %0d cycles, expected %0d%s",
                               rgl_ref_model::inst(
                                   i
                               ),
                               r.rdata,
                               span,
-                              span
+                              tb_beats_of(0),
+                              lo,
+                              hi != lo ? $sformatf(" or %0d", hi) : ""
                               ));
         end else
           rgl_report::error(
