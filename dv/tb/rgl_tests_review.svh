@@ -157,7 +157,7 @@ task rv_loss_hook(int i);
       end else if (d == 0 && rv_tgt_lost[k] > 0 && rv_tgt_pass[k] < 0) begin
         rv_tgt_pass[k] = now;
         rgl_report::info($sformatf("loss hook: flit seq %0d let through", lp.seq));
-      end else if (d >= 256 && d < TB_SEQ_MOD / 2 && rv_tgt_lost[k] > 0 && rv_tgt_pass[k] < 0)
+      end else if (d >= TB_ROWS && d < TB_SEQ_MOD / 2 && rv_tgt_lost[k] > 0 && rv_tgt_pass[k] < 0)
         rv_tgt_far[k]++;
     end
   end
@@ -256,12 +256,13 @@ task test_review_hold_distance();
   drain(30000);
   foreach (rv_tgt_seq[k]) begin
     rgl_report::info($sformatf(
-                     "flit seq %0d: %0d copies lost from cycle %0d, let through in cycle %0d, %0d flits sent 256 or more past it meanwhile",
+                     "flit seq %0d: %0d copies lost from cycle %0d, let through in cycle %0d, %0d flits sent %0d or more past it meanwhile",
                      rv_tgt_seq[k],
                      rv_tgt_lost[k],
                      rv_tgt_first[k],
                      rv_tgt_pass[k],
-                     rv_tgt_far[k]
+                     rv_tgt_far[k],
+                     TB_ROWS
                      ));
     rv_expect(
         rv_tgt_left[k] == 0, $sformatf(
