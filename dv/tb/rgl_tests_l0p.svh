@@ -701,11 +701,13 @@ task test_l0p_index_wrap();
   ann   = model.st_announces[0];
   l0p_request(0, 1, 0);
   while (model.st_announces[0] == ann) wait_cycles(1);
-  lead_cycles = int'(now - t_req);
+  // in full-width flits, one per cycle large and one per 4 cycles small
+  lead_cycles = (int'(now - t_req) + tb_beats_of(0) - 1) / tb_beats_of(0);
   l0p_wait_width(1, 3000, "first change");
   l0p_out[0] = L0P_OUT_DONE;
   l0p_change(1, 0, "back to x16");
-  // announce near index 1000, so the switch index is about 232
+  // announce near index 1000, so the switch index is about 232 (40 on the
+  // small build)
   target = (1000 - lead_cycles + TB_FIDX_MOD) % TB_FIDX_MOD;
   while (model.tx_idx[0] != target) wait_cycles(1);
   ann = model.st_announces[0];
