@@ -56,7 +56,9 @@ task test_cover_init_link_lost();
   longint deadline;
   bit [31:0] v;
   bit e;
-  bring_up(cv_plusarg_int("delay", 120));
+  // The loop of 2 x 120 cycles and both ends' pipelines stays within the
+  // large build's 256 replay rows. The small build's 64 rows take 100.
+  bring_up(cv_plusarg_int("delay", TB_SMALL ? 100 : 120));
   set_traffic(20, 15, 1, 256, 100, -1);
   src[0].enable = 1;
   src[1].enable = 1;
