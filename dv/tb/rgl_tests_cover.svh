@@ -56,8 +56,9 @@ task test_cover_init_link_lost();
   longint deadline;
   bit [31:0] v;
   bit e;
-  // The loop of 2 x 120 cycles and both ends' pipelines stays within the
-  // large build's 256 replay rows. The small build's 64 rows take 100.
+  // The loop of 2 x 120 cycles and both ends' pipelines fits the large
+  // build's 256 replay rows. The small build's 64 rows last 256 cycles at
+  // x4, so its channel is 100 cycles each way.
   bring_up(cv_plusarg_int("delay", TB_SMALL ? 100 : 120));
   set_traffic(20, 15, 1, 256, 100, -1);
   src[0].enable = 1;
