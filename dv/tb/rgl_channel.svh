@@ -93,6 +93,19 @@ class rgl_channel;
   int tgt_hits;
   int tgt_hit_seq = -1;  // sequence number of the last payload flit hit
 
+  // BEATS OF THE FLIT BEING PUSHED
+  // A target is decided at the last beat of a flit. A byte it corrupts in an
+  // earlier beat that the receiver has not pulled yet is changed in the kept
+  // data, and the beats from there on are encoded again with their own
+  // channel errors.
+  phy_vec_t flit_raw[16];
+  phy_vec_t flit_err[16];
+  bit [1:0] flit_prev[16][TB_LANES];
+  int flit_slot[16];
+  bit flit_kept;  // the beats before tx_b are kept
+  int flit_rewind;  // first kept beat changed, -1 if none
+  longint push_cycle;
+
   // STATISTICS
   int injected;  // error events applied
   int beats;
@@ -198,6 +211,7 @@ class rgl_channel;
       rx_prev[l] = 0;
     end
     correctable_in_flit = 0;
+    flit_kept = 0;
     if (next_delay > 0) begin
       set_delay(next_delay);
       next_delay = -1;
@@ -312,12 +326,20 @@ class rgl_channel;
     injected++;
   endfunction
 
-  // flit byte b of the beat being pushed; a byte of another beat is left
+  // flit byte b of the beat being pushed or of an earlier beat still in the
+  // channel; a byte of a later beat is left
   function void flip_byte(ref phy_vec_t data, input int b);
-    int pos;
+    int pos, k;
     pos = (tx_w == 16) ? 128 * (b % 16) + 8 * (b / 16) : rgl_flit_codec::byte_bit(b, tx_w, tx_b);
-    if (pos < 0) return;
-    data[pos+:8] ^= 8'(range(1, 255));
+    if (pos >= 0) begin
+      data[pos+:8] ^= 8'(range(1, 255));
+      injected++;
+      return;
+    end
+    k = b / (16 * tx_w);
+    if (!flit_kept || k >= tx_b || line_cycle[flit_slot[k]] + delay <= push_cycle) return;
+    flit_raw[k][rgl_flit_codec::byte_bit(b, tx_w, k)+:8] ^= 8'(range(1, 255));
+    if (flit_rewind < 0 || k < flit_rewind) flit_rewind = k;
     injected++;
   endfunction
 
@@ -484,7 +506,7 @@ class rgl_channel;
   // beat leaving the transmitter in cycle cyc
   function void push(longint cyc, phy_vec_t data, bit valid);
     int slot;
-    phy_vec_t sym;
+    phy_vec_t sym, pre;
     slot = int'(cyc % DEPTH);
     line_valid[slot] = valid;
     line_cycle[slot] = cyc;
@@ -492,6 +514,9 @@ class rgl_channel;
     line_b[slot] = tx_b;
     if (!valid) return;
     beats++;
+    push_cycle = cyc;
+    flit_rewind = -1;
+    if (tx_b == 0) flit_kept = 1;
     if (uncorrectable_pending > 0) begin
       make_uncorrectable(data);
       uncorrectable_pending--;
@@ -507,8 +532,22 @@ class rgl_channel;
         default: make_uncorrectable(data);
       endcase
     end else if (chance(uncorr_rate)) make_uncorrectable(data);
+    if (flit_rewind >= 0) begin
+      tx_prev = flit_prev[flit_rewind];
+      for (int k = flit_rewind; k < tx_b; k++) begin
+        flit_prev[k] = tx_prev;
+        line[flit_slot[k]] = add4(encode(flit_raw[k]), flit_err[k]);
+      end
+    end
+    if (tx_b < 16) begin
+      flit_raw[tx_b]  = data;
+      flit_prev[tx_b] = tx_prev;
+      flit_slot[tx_b] = slot;
+    end
     sym = encode(data);
+    pre = sym;
     apply_errors(sym, cyc);
+    if (tx_b < 16) flit_err[tx_b] = add4(sym, neg4(pre));
     line[slot] = sym;
   endfunction
 

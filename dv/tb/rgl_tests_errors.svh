@@ -695,7 +695,7 @@ task test_fec_directed();
     for (int k = 0; k < 150; k++) begin
       phy.ch[0].target(modes[m], 1);
       phy.ch[1].target(modes[m], 1);
-      wait_cycles(1 + k % 3);
+      wait_cycles((1 + k % 3) * tb_beats_of(0));
     end
   end
   err_finish_traffic(200, max_cycles);
