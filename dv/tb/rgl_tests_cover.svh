@@ -56,7 +56,10 @@ task test_cover_init_link_lost();
   longint deadline;
   bit [31:0] v;
   bit e;
-  bring_up(cv_plusarg_int("delay", 120));
+  // The loop of 2 x 120 cycles and both ends' pipelines fits the large
+  // build's 256 replay rows. The small build's 64 rows last 256 cycles at
+  // x4, so its channel is 100 cycles each way.
+  bring_up(cv_plusarg_int("delay", TB_SMALL ? 100 : 120));
   set_traffic(20, 15, 1, 256, 100, -1);
   src[0].enable = 1;
   src[1].enable = 1;
@@ -261,7 +264,7 @@ task test_cover_sel_queue_full();
   cv_expect(
       model.tx_w[0] < model.tx_w[1], $sformatf(
       "case not reached: A at x%0d is not narrower than B at x%0d", model.tx_w[0], model.tx_w[1]));
-  bpf = TB_LANES / model.tx_w[0];
+  bpf = 16 / model.tx_w[0];
 
   // LOSS OF A RUN OF FLITS
   write_reg(0, `RGL_REG_REPLAY_TIMER, 16'hffff);
