@@ -356,18 +356,23 @@ way.
        take covers one flit, the ring never empties, and every later flit
        leaves in R9 instead of R6.
      - serious
-     - A take may cover words beyond the window (the two write stages and
-       the arrival of the same cycle, in age order, up to one beat), so the
-       lag is won back and the bypass returns. The specification's latency
-       rule is unchanged.
-     - ring_drain_arrival, rx_rate_after_stall, formatter unit test
+     - Not built. The fix chosen is a take that may cover words beyond the
+       window (the two write stages and the arrival of the same cycle, in age
+       order, up to one beat), so the lag is won back and the bypass
+       returns; the specification's latency rule is unchanged. The read path
+       before this one locks in the same way. Listed as a known issue.
+     - formatter unit test (its drain phase measures the lock-in),
+       rx_rate_after_stall
    * - G2
      - Draining a deep ring while flits arrive at full rate. A completed
        line waits behind a bank read, and the next placement needs a third
        staging line, so stored words are overwritten.
      - serious
-     - Line writes win the bank over reads, and a read that loses is issued
-       again in the next cycle.
+     - No change. A finished line is written to its bank in the cycle it
+       completes, and reads in consecutive cycles are for neighbouring lines,
+       which sit in different banks, so the third staging line is never
+       needed. This is reasoning, not a proof; the staging assertion of the
+       ring checker guards it.
      - formatter unit test (deep drain at full arrival rate),
        credits_stalled_consumer
    * - G3
