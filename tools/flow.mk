@@ -18,13 +18,15 @@ MACRO_PORTS = $(ASAP7)/verilog/fakeram7_256x256.sv $(ASAP7)/verilog/fakeram7_64x
 # a failure listed in KNOWN_FAIL, and sets st=1 on FAIL. The output goes to
 # $(LOG_DIR)/NAME.log, whose own result lines are shown indented. With
 # CHECK_STOP=1 the first FAIL ends the list of checks it stands in; the
-# mutant runs use this, as one failed test settles a mutant.
-check = mkdir -p $(LOG_DIR); \
-  if ( $(2) ) >$(LOG_DIR)/$(1).log 2>&1; then r=PASS; \
+# mutant runs use this, as one failed test settles a mutant. The log ends
+# with the check's CPU time, user and system, in seconds.
+check = mkdir -p $(LOG_DIR); TIMEFORMAT='%U %S'; \
+  if { time { ( $(2) ) >$(LOG_DIR)/$(1).log 2>&1; }; } 2>$(LOG_DIR)/$(1).cpu; then r=PASS; \
   elif [ -n "$(filter $(1),$(KNOWN_FAIL))" ]; then r=KNOWN; \
   else r=FAIL; st=1; fi; \
   echo "$$r $(1)"; grep -E '^(PASS|FAIL|KNOWN) ' $(LOG_DIR)/$(1).log | sed 's/^/  /'; \
   [ $$r = PASS ] || { echo "  log $(LOG_DIR)/$(1).log:"; tail -n 5 $(LOG_DIR)/$(1).log | sed 's/^/    /'; }; \
+  echo "cpu $$(cat $(LOG_DIR)/$(1).cpu) $(1)" >>$(LOG_DIR)/$(1).log; rm -f $(LOG_DIR)/$(1).cpu; \
   [ "$(CHECK_STOP)" != 1 ] || [ $$r != FAIL ] || exit 1;
 
 # SIMULATOR
