@@ -35,11 +35,21 @@ test:
 	$(MAKE) --no-print-directory test-verilator || st=1; \
 	exit $$st
 
+# SIMULATOR RUNS
+# Each run of test-sim as TEST:LANES. SIM_FIRST moves the runs it names to the
+# front and leaves the others in list order, so every run still takes place.
+# The mutant runs name the run that killed the mutant before, since a run
+# stops at its first failed check there.
+SIM_FIRST ?=
+SIM_RUNS = $(foreach lanes,$(LANE_BUILDS),$(foreach t,$(CTRL_TESTS_$(lanes)),$(t):$(lanes)))
+SIM_ORDER = $(foreach run,$(SIM_FIRST),$(filter $(run),$(SIM_RUNS))) $(filter-out $(SIM_FIRST),$(SIM_RUNS))
+ctrl_sim_check = $(call check,ctrl-$(1)-lanes$(2)-$(3),$(call sim_run,ctrl-$(1)-lanes$(2)-$(3),$(3),$(call ctrl_args,$(2),$(1),$(3))))
+
 # Both ends start from a random state drawn from the seed.
 test-sim:
 	@st=0; \
-	$(foreach lanes,$(LANE_BUILDS),$(foreach t,$(CTRL_TESTS_$(lanes)),$(foreach seed,$(CTRL_SEEDS), \
-	  $(call check,ctrl-$(t)-lanes$(lanes)-$(seed),$(call sim_run,ctrl-$(t)-lanes$(lanes)-$(seed),$(seed),$(call ctrl_args,$(lanes),$(t),$(seed))))))) \
+	$(foreach run,$(SIM_ORDER),$(foreach seed,$(CTRL_SEEDS), \
+	  $(call ctrl_sim_check,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))),$(seed)))) \
 	exit $$st
 
 # The same testbench under Verilator, for coverage later.
