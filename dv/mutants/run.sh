@@ -59,15 +59,20 @@ baseline() {
 # A kill is a failed test whose simulation reported an error, by its own
 # check or its cycle watchdog. A build error or a wall-clock timeout is none.
 # The first failed check ends a run (CHECK_STOP), as it settles the mutant.
+# The run that killed a row before (first.tsv, as TEST:LANES) goes first
+# through SIM_FIRST, which only reorders the unit's runs: a mutant that it
+# no longer kills still meets every other run.
+firsts=dv/mutants/first.tsv
 run_one() {
-  local id=$1 test=$2 dir=$out/$1
+  local id=$1 test=$2 dir=$out/$1 first
+  first=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $2 }' $firsts 2>/dev/null)
   copy "$dir"
   if ! python3 dv/mutants/draw.py --apply "$id" "$dir" >$dir.log 2>&1; then
     echo gone >$dir.rc
   elif ! run_make "$dir" rtl-build >>$dir.log 2>&1; then
     echo unbuilt >$dir.rc
   else
-    run_make "$dir" "$test" CHECK_STOP=1 >>$dir.log 2>&1
+    run_make "$dir" "$test" CHECK_STOP=1 ${first:+"SIM_FIRST=$first"} >>$dir.log 2>&1
     echo $? >$dir.rc
   fi
 }
@@ -94,7 +99,7 @@ verdict() {
           124) verdict=FAIL reason="wall-clock timeout after $limit s" ;;
           *)
             if grep -qs '^ran [1-9]' "$dir"/build/sim/*.status; then
-              verdict=PASS reason="killed by $test"
+              verdict=PASS reason="killed by $test$(awk '/^  FAIL / { print " (" $2 ")"; exit }' $dir.log)"
             else
               verdict=FAIL reason="$test failed with no error reported by the simulation"
             fi
@@ -107,8 +112,10 @@ verdict() {
 }
 
 # JOBS
-# One pool runs the baselines and then the mutants, longest test first
-# (LONGEST, by CPU time in make test), jobs at a time.
+# One pool runs the baselines and then the mutants, jobs at a time. The rows
+# expected to survive (equivalent or waived) run every check of their test,
+# so they go first; then the rest, longest test first (LONGEST, by CPU time
+# in make test).
 LONGEST="usim-ctrl usim-formatter usim-packer usim-fec usim-seq_replay usim-regs"
 rank() {
   local i=0 t
@@ -119,16 +126,17 @@ rank() {
   echo $i
 }
 queue=$(while IFS=$'\t' read -r id unit file line old new test status; do
-  echo "$(rank "$test") $id $test"
-done <<<"$rows" | sort -n -k1,1 -k2,2)
+  case $status in equivalent* | waived*) group=0 ;; *) group=1 ;; esac
+  echo "$group $(rank "$test") $id $test"
+done <<<"$rows" | sort -n -k1,1 -k2,2 -k3,3)
 start() {
   "$@" &
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
 }
-for test in $(awk '{ print $3 }' <<<"$queue" | awk '!seen[$0]++'); do
+for test in $(awk '{ print $4 }' <<<"$queue" | awk '!seen[$0]++'); do
   start baseline "$test"
 done
-while read -r rank id test; do
+while read -r group rank id test; do
   start run_one "$id" "$test"
 done <<<"$queue"
 wait
