@@ -26,11 +26,14 @@ COV_ARGS_fec = LANE_BUILDS=4 SEEDS=1
 COV_ARGS_packer = LANE_BUILDS=4 SEEDS=1
 COV_ARGS_formatter = SEEDS=1
 COV_GOAL = 90
-# Builds run side by side, COV_JOBS at a time, each compiling its C++ with
-# COV_BUILD_JOBS processes. The longest jobs go first: the top level, then
-# the units in COV_FIRST.
+# Jobs run side by side under make's job server, COV_JOBS at a time. The top
+# level is built once, and each test of COV_TOP_TESTS runs from that build as
+# a job of its own, with its own data file. The longest jobs start first: the
+# top-level build, which compiles its C++ with COV_TOP_BUILD_JOBS processes,
+# then the units in COV_FIRST, each compiling with COV_BUILD_JOBS.
 COV_JOBS ?= $(shell nproc)
 COV_BUILD_JOBS ?= 2
+COV_TOP_BUILD_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 COV_FILES = $(notdir $(wildcard $(ROOT)/rtl/*.v $(ROOT)/rtl/*.vh))
 COV_POINT_FILES = $(wildcard $(ROOT)/dv/cov/rgl_cover_*.sv)
 COV_LOG_DIR = $(COV_DIR)/logs
@@ -46,7 +49,7 @@ COV_SOLVER ?= $(if $(shell command -v yices-smt2),yices-smt2 --incremental,z3 --
 cov_flags = --coverage-line --coverage-user -fno-inline --unroll-count 1 -CFLAGS -O1 -j $(COV_BUILD_JOBS)
 cov_dat = +verilator+coverage+file+$(COV_DIR)/dat/$(1).dat
 cov_top_build = cd $(ROOT) && verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint \
-  -Wno-style $(cov_flags) -f $(TB_LIST) --top-module $(TB_TOP) -Mdir $(COV_DIR)/top -o vtb
+  -Wno-style --build-jobs $(COV_TOP_BUILD_JOBS) $(cov_flags) -f $(TB_LIST) --top-module $(TB_TOP) -Mdir $(COV_DIR)/top -o vtb
 cov_top_run = cd $(ROOT) && $(COV_DIR)/top/vtb +verilator+seed+$(TOP_SEED) +test=$(1) $(call cov_dat,top-$(1)) && \
   grep -q '^TEST $(1) PASS' $(COV_LOG_DIR)/cov-top-$(1).log
 # Every exclusion needs a reason. The points whose first line lies in an excluded
@@ -66,21 +69,20 @@ cov_count = if grep -a -q -P '\x01t\x02$(2)\x01' $(1); then verilator_coverage -
 cov_declared = for f in $(COV_POINT_FILES:$(ROOT)/%=%); do \
   m=$$(basename $$f .sv); sed -n -E "s|^[ \t]*(c_[A-Za-z0-9_]+)[ \t]*:.*|$$m.\1 $$f|p" $$f; done
 
-.PHONY: coverage coverage-report cov-job-top $(addprefix cov-job-,$(COV_UNITS))
+.PHONY: coverage coverage-report cov-jobs $(addprefix cov-job-,$(COV_JOB_LIST))
 
 # Each job writes its checks to NAME.out and its exit status to NAME.rc. A job
 # fails on a FAIL line, a status other than 0, or no PASS line at all.
 COV_FIRST = ctrl formatter fec
-COV_JOB_LIST = $(if $(COV_TOP_TESTS),top) $(filter $(COV_FIRST),$(COV_UNITS)) \
-  $(filter-out $(COV_FIRST),$(COV_UNITS))
+COV_JOB_LIST = $(if $(COV_TOP_TESTS),top-build) $(filter $(COV_FIRST),$(COV_UNITS)) \
+  $(filter-out $(COV_FIRST),$(COV_UNITS)) $(addprefix top-,$(COV_TOP_TESTS))
 coverage: export VERILATOR_SOLVER = $(COV_SOLVER)
 coverage: LOG_DIR = $(COV_LOG_DIR)
 coverage:
 	@st=0; cd $(ROOT) && rm -rf $(COV_DIR)/dat $(COV_DIR)/runs.status $(COV_DIR)/*.out $(COV_DIR)/*.rc && \
 	  mkdir -p $(COV_DIR)/dat $(COV_LOG_DIR) $(LOG_DIR); \
 	$(call check,cov-exclusions,$(cov_check_exclusions)) \
-	printf '%s\n' $(COV_JOB_LIST) | xargs -P $(COV_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory cov-job-{} LOG_DIR=$(COV_LOG_DIR) >$(COV_DIR)/{}.out 2>&1; echo $$? >$(COV_DIR)/{}.rc'; \
+	$(MAKE) --no-print-directory -j $(COV_JOBS) cov-jobs LOG_DIR=$(COV_LOG_DIR); \
 	for j in $(COV_JOB_LIST); do \
 	  cat $(COV_DIR)/$$j.out 2>/dev/null; \
 	  if [ "$$(cat $(COV_DIR)/$$j.rc 2>/dev/null)" != 0 ] || grep -q '^FAIL ' $(COV_DIR)/$$j.out || \
@@ -89,20 +91,29 @@ coverage:
 	echo $$st >$(COV_DIR)/runs.status; \
 	$(MAKE) --no-print-directory coverage-report
 
+# A job's recipe always succeeds, so that a failed job stops no other; its
+# result is in NAME.out and NAME.rc.
+cov-jobs: $(addprefix cov-job-,$(COV_JOB_LIST))
+
 # The unit builds go below COV_DIR, with their logs in COV_DIR/logs.
 $(addprefix cov-job-,$(COV_UNITS)): cov-job-%:
 	@$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$* test-verilator BUILD_DIR=$(COV_DIR) $(COV_ARGS_$*) \
-	  'VL_COV_FLAGS=$(cov_flags)' 'VL_COV_RUN=$(call cov_dat,$$(1))'
+	  'VL_COV_FLAGS=$(cov_flags)' 'VL_COV_RUN=$(call cov_dat,$$(1))' >$(COV_DIR)/$*.out 2>&1; \
+	echo $$? >$(COV_DIR)/$*.rc
 
-# One build of the top-level testbench runs every test of COV_TOP_TESTS.
-cov-job-top:
+cov-job-top-build:
+	@st=0; { $(call check,cov-top-build,$(cov_top_build)) } >$(COV_DIR)/top-build.out 2>&1; \
+	echo $$st >$(COV_DIR)/top-build.rc
+
+# A test of the top level runs once its build has passed.
+$(addprefix cov-job-top-,$(COV_TOP_TESTS)): cov-job-top-%: cov-job-top-build
 	@st=0; \
-	$(call check,cov-top-build,$(cov_top_build)) \
-	if [ $$st = 0 ]; then \
-	  $(foreach t,$(COV_TOP_TESTS),$(call check,cov-top-$(t),$(call cov_top_run,$(t)))) \
-	  :; \
+	if [ "$$(cat $(COV_DIR)/top-build.rc)" = 0 ]; then \
+	  { $(call check,cov-top-$*,$(call cov_top_run,$*)) } >$(COV_DIR)/top-$*.out 2>&1; \
+	else \
+	  printf 'FAIL cov-top-%s\n  not run, as the top-level build failed\n' $* >$(COV_DIR)/top-$*.out; st=1; \
 	fi; \
-	exit $$st
+	echo $$st >$(COV_DIR)/top-$*.rc
 
 # Merges the data of the last coverage run and reports on it.
 coverage-report:
