@@ -17,7 +17,6 @@ module rgl_rx_ring #(
     input  wire [ 2*WORDS-1:0] wr_tag,
     // formatter source
     output wire                empty,
-    output reg  [         7:0] src_count,
     output reg  [    NSRC-1:0] src_present,
     output wire [ NSRC*32-1:0] src_words,
     output wire [  NSRC*2-1:0] src_tag,
@@ -97,7 +96,6 @@ module rgl_rx_ring #(
 
   // EMPTY, registered from the next pointers so the formatter's source select starts early
   reg               empty_reg;
-  reg  [       7:0] stored_reg;  // saturated, so the window limits need no pointer subtract
   // words stored, kept as a register so no pointer subtract sits before the take
   reg  [ PTR_W-1:0] fill_reg;  // wp + W2 words - rp, so the take needs no add before it
   wire [ PTR_W-1:0] fill_next = fill_reg;
@@ -112,7 +110,6 @@ module rgl_rx_ring #(
   wire    [     1:0] advance;
   wire    [     5:0] off_next;
   wire               empty_hit;
-  wire    [     7:0] stored_next;
   wire    [NSRC-1:0] present_next;
   wire    [     8:0] fill_low_next;
   wire               fill_less;
@@ -141,7 +138,6 @@ module rgl_rx_ring #(
       .take         (take),
       .advance      (advance),
       .off_next     (off_next),
-      .stored_next  (stored_next),
       .fill_low_next(fill_low_next),
       .fill_less    (fill_less),
       .fill_more    (fill_more),
@@ -167,13 +163,10 @@ module rgl_rx_ring #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stored_reg <= 8'd0;
       empty_reg  <= 1'b1;
     end else if (link_reset) begin
-      stored_reg <= 8'd0;
       empty_reg  <= 1'b1;
     end else begin
-      stored_reg <= stored_next;
       empty_reg  <= empty_next;
     end
   end
@@ -385,20 +378,7 @@ module rgl_rx_ring #(
       end
     end
   end
-  reg [7:0] limit;
-
   always @* begin
-    if (!win_ok_reg[0]) begin
-      limit = 8'd0;
-    end else if (win_ok_reg[1]) begin
-      limit = 8'd128 - {2'b00, rp_off};
-    end else begin
-      limit = 8'd64 - {2'b00, rp_off};
-    end
-    if (limit > stored_reg) begin
-      limit = stored_reg;
-    end
-    src_count   = (limit > CHUNK[7:0]) ? CHUNK[7:0] : limit;
     src_present = present_reg;
   end
 

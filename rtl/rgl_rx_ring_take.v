@@ -13,7 +13,6 @@ module rgl_rx_ring_take #(
     input  wire            take,           // the formatter takes the chunk
     output wire [     1:0] advance,        // lines the window moves on
     output wire [     5:0] off_next,
-    output wire [     7:0] stored_next,    // saturated
     output wire [     8:0] fill_low_next,
     output wire            fill_less,      // the high fill bits step down
     output wire            fill_more,      // or up
@@ -25,7 +24,6 @@ module rgl_rx_ring_take #(
 
   reg     [              7:0] count_sum;
   reg     [              8:0] count_left;
-  reg     [              7:0] count_stored;
   reg     [              1:0] count_ok;
   // only the line bits of a window position are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -42,7 +40,6 @@ module rgl_rx_ring_take #(
   // chooses between that pick and the column of no words taken.
   reg     [   (NSRC+1)*2-1:0] each_advance;
   reg     [   (NSRC+1)*6-1:0] each_off;
-  reg     [   (NSRC+1)*8-1:0] each_stored;
   reg     [   (NSRC+1)*9-1:0] each_fill;
   reg     [           NSRC:0] each_empty;
   reg     [           NSRC:0] each_borrow;
@@ -62,14 +59,12 @@ module rgl_rx_ring_take #(
       count_left = fill_low - c[8:0];
       // the next fill adds the words that reach W2 next cycle
       fill_sum = {1'b0, count_left} + {3'd0, w1_n};
-      count_stored = (fill_high || count_left[8]) ? 8'd255 : count_left[7:0];
       // the window the count leaves, as the formatter will see it
       count_ok = (count_sum[7:6] == 2'd0) ? cand_ok[1:0] :
           (count_sum[7:6] == 2'd1) ? cand_ok[2:1] : cand_ok[3:2];
       each_advance[2*c+:2] = count_sum[7:6];
       each_off[6*c+:6] = count_sum[5:0];
       each_empty[c] = fill_low == c[8:0];
-      each_stored[8*c+:8] = count_stored;
       each_fill[9*c+:9] = fill_sum[8:0];
       each_borrow[c] = (fill_low < c[8:0]) && !fill_sum[9];
       each_carry[c] = fill_sum[9] && !(fill_low < c[8:0]);
@@ -87,7 +82,6 @@ module rgl_rx_ring_take #(
   // PICK BY THE CHUNK COUNT
   reg [     1:0] all_advance;
   reg [     5:0] all_off;
-  reg [     7:0] all_stored;
   reg [     8:0] all_fill;
   reg [NSRC-1:0] all_present;
   reg            all_empty;
@@ -106,12 +100,6 @@ module rgl_rx_ring_take #(
         pick_column[c] = each_off[6*c+f];
       end
       all_off[f] = |(count_hot & pick_column);
-    end
-    for (f = 0; f < 8; f = f + 1) begin
-      for (c = 0; c <= NSRC; c = c + 1) begin
-        pick_column[c] = each_stored[8*c+f];
-      end
-      all_stored[f] = |(count_hot & pick_column);
     end
     for (f = 0; f < 9; f = f + 1) begin
       for (c = 0; c <= NSRC; c = c + 1) begin
@@ -133,7 +121,6 @@ module rgl_rx_ring_take #(
   // TAKE OR STAY
   assign advance       = take ? all_advance : each_advance[1:0];
   assign off_next      = take ? all_off : each_off[5:0];
-  assign stored_next   = take ? all_stored : each_stored[7:0];
   assign fill_low_next = take ? all_fill : each_fill[8:0];
   assign fill_less     = take ? all_less : each_borrow[0];
   assign fill_more     = take ? all_more : each_carry[0];

@@ -61,7 +61,6 @@ module rgl_rx_unpacker #(
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        17:0] ring_level;
-  wire [         7:0] ring_count;
   wire                ring_stage_conflict;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -131,7 +130,6 @@ module rgl_rx_unpacker #(
       .wr_skip       (r5_skip),
       .wr_tag        (r5_tag),
       .empty         (ring_empty),
-      .src_count     (ring_count),
       .src_present   (ring_present),
       .src_words     (ring_words),
       .src_tag       (ring_tag),

@@ -11,7 +11,6 @@ module rgl_rx_ring_checker #(
     input wire [PTR_W-1:0] fill,
     input wire [      6:0] written,
     input wire [ NSRC-1:0] present,
-    input wire [      7:0] stored,
     input wire             link_reset,
     input wire             take
 );
@@ -25,7 +24,7 @@ module rgl_rx_ring_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (present & (present + 1'b1)) == '0);
 
   a_present_stored :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(present) <= stored);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(present) <= fill);
 
   // READ POINTER, moved on by the whole chunk or not at all, unless the link resets
   a_take_moves :
@@ -49,7 +48,6 @@ bind rgl_rx_ring rgl_rx_ring_checker #(
     .fill      (fill_reg),
     .written   (w2_n),
     .present   (present_reg),
-    .stored    (stored_reg),
     .link_reset(link_reset),
     .take      (take)
 );

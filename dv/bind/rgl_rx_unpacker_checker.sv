@@ -21,7 +21,6 @@ module rgl_rx_unpacker_checker #(
     input wire [             17:0] ring_level,
     input wire                     ring_stage_conflict,
     input wire                     ring_empty,
-    input wire [              7:0] ring_count,
     input wire                     ring_take
 );
 
@@ -122,10 +121,6 @@ module rgl_rx_unpacker_checker #(
   a_empty_level :
   assert property (@(posedge clk) disable iff (!rst_n) ring_empty |-> ring_level == 18'd0);
 
-  // a chunk holds at most one beat's slots
-  a_chunk_in_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_count <= SEGMENTS * 8);
-
   // the chunk is taken only into a free output register
   a_take_loads :
   assert property (@(posedge clk) disable iff (!rst_n) ring_take |-> !m_rx_valid || m_rx_ready);
@@ -153,6 +148,5 @@ bind rgl_rx_unpacker rgl_rx_unpacker_checker #(
     .ring_level         (ring_level),
     .ring_stage_conflict(ring_stage_conflict),
     .ring_empty         (ring_empty),
-    .ring_count         (ring_count),
     .ring_take          (ring_take)
 );
