@@ -30,7 +30,9 @@ COV_GOAL = 90
 # level is built once, and each test of COV_TOP_TESTS runs from that build as
 # a job of its own, with its own data file. The longest jobs start first: the
 # top-level build, which compiles its C++ with COV_TOP_BUILD_JOBS processes,
-# then the units in COV_FIRST, each compiling with COV_BUILD_JOBS.
+# then the units, those in COV_FIRST first (longest job first). Note that a
+# unit build keeps the -j of its own Makefile, which comes before
+# COV_BUILD_JOBS on Verilator's command line and wins.
 COV_JOBS ?= $(shell nproc)
 COV_BUILD_JOBS ?= 2
 COV_TOP_BUILD_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
@@ -73,8 +75,8 @@ cov_declared = for f in $(COV_POINT_FILES:$(ROOT)/%=%); do \
 
 # Each job writes its checks to NAME.out and its exit status to NAME.rc. A job
 # fails on a FAIL line, a status other than 0, or no PASS line at all.
-COV_FIRST = ctrl formatter fec
-COV_JOB_LIST = $(if $(COV_TOP_TESTS),top-build) $(filter $(COV_FIRST),$(COV_UNITS)) \
+COV_FIRST = formatter fec ctrl
+COV_JOB_LIST = $(if $(COV_TOP_TESTS),top-build) $(filter $(COV_UNITS),$(COV_FIRST)) \
   $(filter-out $(COV_FIRST),$(COV_UNITS)) $(addprefix top-,$(COV_TOP_TESTS))
 coverage: export VERILATOR_SOLVER = $(COV_SOLVER)
 coverage: LOG_DIR = $(COV_LOG_DIR)
