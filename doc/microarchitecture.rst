@@ -260,62 +260,66 @@ question (``s_k`` is the share cycle of share *k*).
 * The packer places share *k* into a beat register of 16 words at word
   offset 4Wk mod 16. The register is cleared in the first share of each
   beat (*j* = 0), so words that are not placed stay zero. In T2 the packer
-  presents the register with ``pk_share``, ``pk_beat`` (the beat index) and
-  ``pk_beat_done`` (the share is the beat's last). The used-word count is
-  presented with the flit's last share, as on the large build.
+  presents the register with ``pk_share``, ``pk_beat`` (the beat index),
+  ``pk_beat_done`` (the share is the beat's last) and ``pk_beat_early``
+  (x1, where the beat is protected in T2). The used-word count is presented
+  with every share and is final from the link-payload share on.
 * The replay unit keeps four rows per flit in one single-port array of
   256 x 512 bits, row 4 x (sequence number mod 64) + *b*, and the flit's
-  used-word count in a 64-entry register file. In T2 of share *c* a
-  new-data slot writes beat *b* to its row, and a resend slot reads it. A
-  new-data slot writes its beats even if the flit ends as a NOP, because its
-  row is free (the slot was given to new data only then) and stays invalid.
-  Rows store no CRC or parity terms.
-* Every cycle is T2 of at most one share, and each completing share does
-  exactly one access, so one port suffices, also across a change of width.
-  The last write of a new flit (T2 of its last share) and the first read of
-  a following resend (T2 of that slot's first completing share) fall in
-  different cycles.
+  used-word count in a 64-entry register file. A new-data slot writes beat
+  *b* in T2 of share *c*. A resend slot reads it in T2 of share *c* at x4
+  and x2 and in T2 of share *c* - 1 at x1. A new-data slot writes its beats
+  even if the flit ends as a NOP, because its row is free (the slot was
+  given to new data only then) and stays invalid. Rows store no CRC or
+  parity terms.
+* Each cycle does at most one row access, also across a change of width.
+  Within a slot the accesses are one per completing share (or the share
+  before it). The last write of a new flit is in T2 of its last share, and
+  the first read of a following resend is in T2 of that slot's share 0 (x4),
+  1 (x2) or 2 (x1), which is a later cycle.
 * The side store keeps two flits, each as four beats in flops with a copy of
   the count. A selective resend decided from the queue copies each beat into
-  its side entry in T3 of share *c*, as it leaves the array. A resend decided
-  from a side entry selects beat *b* there in T3 and does no row access. A
-  later slot that reads the same entry reads beat *b* after it was copied,
-  because its share *c* comes later.
-* In T3 of share *c* tx protect takes the beat from its stage-3 copy of the
-  packer's register (new data, NOP, init) or from the replay unit (row or
-  side entry), inserts the link payload into beat 3 (beat bytes 44 to 49)
-  and presents it to ``rgl_tx_beat_protect``, whose output register holds
-  the protected beat in T4. At x4 and x2 the link-payload share is the
-  beat's last share, and the link payload assembled in its T3 goes straight
-  in. At x1 it is assembled in T3 of share 14, as on the large build, kept
-  one cycle, and inserted in T3 of share 15.
+  its side entry in the cycle it leaves the array. A resend decided from a
+  side entry takes beat *b* there in that same cycle and does no row access.
+  A later slot that reads the same entry reads beat *b* after it was copied,
+  because its shares come later.
+* A new flit's sequence number and payload flag reach T3 with its
+  link-payload share, where the count is final: the last share, or share 14
+  at x1.
+* Tx protect takes beat *b* into ``rgl_tx_beat_protect`` in T3 of share *c*
+  at x4 and x2, from its stage-3 copy of the packer's register (new data,
+  NOP, init) or from the replay unit (row or side entry). At x1 it takes the
+  beat in T2 of share *c*, from the packer's register or from the replay
+  unit, whose T3 output of share *c* - 1 falls in that cycle. Beat 3 takes
+  the link payload (beat bytes 44 to 49), which is assembled in T3 of the
+  link-payload share: share *c* itself at x4 and x2, and share 14 at x1,
+  whose T3 is the T2 of share 15. The protected beat is in the protect
+  unit's output register one cycle later.
 * The lane striper loads share *k* into ``phy_tx_data`` at the end of
-  ``s_k + 5`` (T6), so it leaves in T7. It takes the share from the beat
-  delayed by *d* = 4 - S + j cycles from T3 of share *c*: tap 0 is the T3
-  beat itself, tap 1 the protect unit's output register, and taps 2 and 3
-  two registers that shift every cycle. Tap *d* is read in ``s_c + 2 + d``
-  and then holds the beat of share *c* whatever the width of the next slot.
-  The width code, the tap and the share's part of the beat travel with each
-  share from T3 to T6, so the last shares of a flit keep their width when
-  the next slot changes it.
+  ``s_k + 5`` (T6), so it leaves in T7. Every share is taken from the
+  protected beat: tap 1 is the protect unit's output register and taps 2 to
+  4 are copies of it one to three cycles later, in registers that shift
+  every cycle. Tap *d* is read *d* - 1 cycles after the protected beat of
+  share *c* appears, so it holds that beat whatever the width of the next
+  slot. The width code, the tap and the share's part of the beat travel with
+  each share from T3 to T6, so the last shares of a flit keep their width
+  when the next slot changes it.
 
-=====  ====  ============  ===================================================
-width  S     taps          note
-=====  ====  ============  ===================================================
-x4     1     3             every beat from tap 3
-x2     2     2, 3          share 7 (CRC and parity) from tap 3
-x1     4     0, 1, 2, 3    share 4b from the unprotected T3 beat
-=====  ====  ============  ===================================================
+=====  ====  ==========  ===================================================
+width  S     taps        protected beat of share *c* appears in
+=====  ====  ==========  ===================================================
+x4     1     3           ``s_c + 3``
+x2     2     2, 3        ``s_c + 3``
+x1     4     1 to 4      ``s_c + 2``
+=====  ====  ==========  ===================================================
 
-No share leaves before its 64-byte beat is complete. At x1 the first share of
-a beat leaves one cycle after the beat is complete, which is before the
-protected beat exists, so it is taken from tap 0, the beat as it enters the
-protect unit with the link payload already in beat 3. That share never holds
-a CRC or parity byte (only share 15 does, from tap 3), and the protect unit
-changes no other byte, so the result is the same. Tx latency is therefore 7
-at every width: a packet accepted in T0 is placed in T1 and its share leaves
-in T7. The tables give share *k* of one slot, with ``s`` the slot's first
-share cycle.
+No share leaves before its 64-byte beat is complete and protected. Tx latency
+is therefore 7 at every width: a packet accepted in T0 is placed in T1 and its
+share leaves in T7. The protect stage takes one beat a cycle at most, also
+when the width changes between slots (x1 to x4: the last x1 beat in ``s``,
+the first x4 beat in ``s + 2``, with ``s`` the first share cycle of the x4
+slot). The tables give the shares of one slot, with ``s`` the slot's
+first share cycle.
 
 x4 (one beat per share):
 
@@ -339,6 +343,7 @@ cycle        work
 s + c + 1    T2 of share *c*, row write or read of beat *b*
 s + c + 2    T3, beat *b* complete; beat 3 takes the link payload
              (share 7); protect input
+s + c + 3    protected beat (tap 1)
 s + c + 4    share 2b loaded from tap 2
 s + c + 5    share 2b + 1 loaded from tap 3; share 2b on ``phy_tx_data``
 s + c + 6    share 2b + 1 on ``phy_tx_data``
@@ -349,22 +354,22 @@ x1 (share *k*, completing share *c* = 4b + 3):
 ===========  ==========================================================
 cycle        work
 ===========  ==========================================================
-s + 16       T3 of share 14, link payload assembled and kept, messages
-             taken
-s + c + 1    T2 of share *c*, row write or read of beat *b*
-s + c + 2    T3, beat *b* complete (beat 3 takes the kept link payload);
-             protect input; share 4b loaded from tap 0
-s + c + 3    share 4b + 1 loaded from tap 1
-s + c + 4    share 4b + 2 loaded from tap 2
-s + c + 5    share 4b + 3 loaded from tap 3
+s + c        T2 of share *c* - 1, row read of beat *b* (resend)
+s + c + 1    T2 of share *c*, row write of beat *b* (new); beat *b*
+             complete; protect input (beat 3 in ``s + 16``, the T3 of
+             share 14, takes the link payload assembled there)
+s + c + 2    protected beat (tap 1); share 4b loaded from tap 1
+s + c + 3    share 4b + 1 loaded from tap 2
+s + c + 4    share 4b + 2 loaded from tap 3
+s + c + 5    share 4b + 3 loaded from tap 4
 ===========  ==========================================================
 
 A selective or go-back-N resend follows the same cycles. The slot is decided
 in T1 of share 0 and its count is taken in T2 of share 0 from the count
-register file (or the side entry). Beat *b* is read from its row (or taken
-from the side entry) in T2 and T3 of share *c*, where a new beat would come
-from the stage-3 copy, and the link payload with a fresh acknowledgement is
-inserted and protected as for a new flit.
+register file (or the side entry). Beat *b* comes from its row or side entry
+in the cycle in which a new beat would come from the packer, and the link
+payload with a fresh acknowledgement is inserted and protected as for a new
+flit.
 
 Receive beats
 ~~~~~~~~~~~~~
@@ -377,14 +382,15 @@ Receive beats
 * ``rgl_rx_fec`` contains ``rgl_rx_beat_fec`` on the small build and the
   flit datapath (``rgl_rx_flit_fec``) on the large one. It presents the
   corrected beats on ``fe_flit_words`` with ``fe_flit_beat`` in R2 to R5, one
-  per cycle, and ``good`` and ``lp`` in R4, at every width (ports below).
-* The sequencer gives the unpacker each flit as a window of beats in
-  consecutive cycles, from the window's first beat in R2 up to beat 3, with
-  ``sq_upk_beat`` and the flit's used-word count on every beat.
-  ``sq_upk_deliver`` comes in R4 for the flit whose first beat came in R2, as
-  on the large build. A released flit takes the place of an arrival. The FEC
-  presents every window from beat 0 today, so a window is four beats (see
-  the known issue below).
+  per cycle, the lead beat (below) in R2, and ``good`` and ``lp`` in R4, at
+  every width (ports below).
+* The sequencer gives the unpacker each flit as beats 0 to 3 in consecutive
+  cycles from R2, with ``sq_upk_beat`` and the flit's used-word count on
+  every beat. ``sq_upk_deliver`` comes in R4 for the flit whose beat 0 came
+  in R2, as on the large build. A released flit takes the place of an
+  arrival. A shown arrival also carries its lead beat on
+  ``sq_upk_lead_valid``, ``sq_upk_lead_beat`` and ``sq_upk_lead_words`` in
+  R2, and a release never does.
 * The unpacker parses one beat per cycle in ``rgl_rx_beat_parse``. Beat *b*
   of a flit is registered in R3 + b, where ``rgl_rx_beat_decode`` decodes
   every word as if it were a prefix and doubles the successor pointers to 8
@@ -435,8 +441,8 @@ Memories
 array            rows x bits                macros
 ===============  =========================  ================================
 replay rows      256 x 512                  2 of 256 x 256
-hold buffer      2 banks of 128 x 512,      4 of 256 x 256, half the rows used
-                 row (slot / 2) x 4 + beat
+hold buffer      2 banks of 128 x 512, by   4 of 256 x 256, half the rows used
+                 beat parity
 receive ring     2 banks of 64 x 2,176      by ``rgl_ram_1rw``
                  (lines of 64 words and
                  tags, 8,192 words)
@@ -461,62 +467,68 @@ cycle, and its beats reach the unpacker one cycle after each read. It
 delivers in R4 of its first beat, as an arrival does, and the next release
 can start in the cycle after its last read.
 
-The hold buffer (``rgl_hold_beat_buffer``) has two banks by sequence parity,
-one single-port macro pair each. We keep four rules:
+The hold buffer (``rgl_hold_beat_buffer``) has two banks by beat parity,
+one single-port macro pair each, and beat *b* of slot *s* is row 2*s* +
+*b*/2 of bank *b* mod 2. A hold writes beat *b* in R4 + *b* of its arrival.
+A release that starts in cycle *X* reads beat *b* in *X* + *b*, and the
+sequencer starts it only when *X* is not R2, R2 + 2 or R2 + 4 of the last
+arrival (``since_arrival_reg``), so *X* - R4 is odd for every hold write
+that its reads can overlap. Release windows follow each other every four
+cycles and keep their parity. The table shows a release started in R3 of
+arrival *A*, which is held, with *A*'s write (R *n* is cycle *n* of *A*).
 
-* A release read owns its bank for its whole window.
-* A hold beat goes to its bank directly, unless that bank is being read or
-  a delayed beat lands in it in that cycle. It then enters the delay
-  register, a shift register of four beats, and is written exactly four
-  cycles later from its last stage.
-* A landing beat always writes its bank.
-* A release read starts only on a bank that holds no beat in the delay
-  register and has no hold write under way.
+=====  =====================  =====================
+cycle  release read (bank)    hold write of A (bank)
+=====  =====================  =====================
+R3     beat 0 (0)
+R4     beat 1 (1)             beat 0 (0)
+R5     beat 2 (0)             beat 1 (1)
+R6     beat 3 (1)             beat 2 (0)
+R7     next release beat 0    beat 3 (1)
+       (0)
+=====  =====================  =====================
 
-Because of the last rule, a release read of bank *p* that starts in cycle *X*
-sees no delayed beat of bank *p* that entered before *X*, and every beat that
-enters during the read entered at *X* or later and lands at *X* + 4 or later,
-after the read's last row. A landing beat thus never meets a read of its
-bank. One hold beat at most enters per cycle, since holds are four cycles
-apart, and one beat leaves per cycle, so the four stages never overflow and
-no write is lost. Two holds of one parity during a release show how this
-works. Hold *A* meets the read in its bank and waits, and hold *B* of the
-same parity follows four cycles later. Each beat of *B* then meets *A*'s
-beat that lands in the same cycle, enters the stage that beat has just
-left, and lands four cycles after it. The release of the next number of
-that parity waits until *B* has landed. This is the case that the large
-build's rule (the parked write wins the next cycle) was made for. Here the
-cost is a release that starts later, never a lost write.
+The read and the write are always in opposite banks, because they start an
+odd number of cycles apart, and the same holds for the next release. A
+release of *A* itself can start in R5 at the earliest, which reads beat *b*
+in R5 + *b*, one cycle after its write. A hold into a slot whose release
+has started writes each beat after the release has read it. No write waits
+and no delay register is needed. A release waits at most one cycle for its
+phase. ``make formal-hold_beat_buffer`` checks that a release returns each
+beat's last hold write before it, for 18 cycles from reset on a buffer of
+four slots (a bounded proof, not an unbounded one), and its bound checker
+asserts that no read and write meet in a bank. ``make unit-seq_replay``
+checks every delivered flit at the small build and fails unless some
+releases ran beside hold writes. In that test releases always found their
+phase, so no test reaches the wait.
 
-The same rules cover the two hold buffer faults found in the design review.
-A release never reads a slot whose hold write has not finished, because a
-hold under way or a delayed beat in the slot's bank holds the release back.
-This is the case of a resent flit that fills a gap while the next number is
-held: it is held too, and released once its last beat is written. The
-beats of a write that straddles two release windows wait only where they
-meet the read of their own bank, and land in the next window, which reads
-the other bank. A hold into a slot whose release has started belongs to the
-next flit of that slot, and its beats meet that release and land after it.
+A hold stores the window's first beat with the count and a release reads
+from it, but the FEC starts every window at beat 0, and the bank rule above
+depends on that: a hold write that started at a later beat could overtake a
+release of the same slot.
 
-The cost is 2,048 flops for the delay register and releases that can wait
-while holds of one parity come back to back. A release of the held backlog
-otherwise proceeds at one flit per window. ``make formal-hold_beat_buffer``
-checks that a release returns each beat's last hold write before it, for 18
-cycles from reset on a buffer of four slots (a bounded proof, not an
-unbounded one). ``make unit-seq_replay`` checks every delivered flit at the
-small build and fails unless some hold beats met a read and some met a
-landing beat.
+Lead beat
+~~~~~~~~~
 
-Known issue. A flit delivered on arrival whose first body word lies in beat
-1, 2 or 3 (leading padding) puts that word on ``m_rx`` in R7, R8 or R9
-instead of R6 (a finding of the design review). The fix we plan keeps the
-ports: the FEC corrects all four beats in R1 with four compare banks, keeps
-them in its beat registers, and starts the window at the first beat whose
-corrected words are not all zero, so the skipped beats hold only zero
-words. The sequencer, the hold buffer and the stored window already take
-windows that start past beat 0. The unpacker must then read a skipped beat
-as padding when no packet is open and as 16 zero body words when one is.
-The FEC part is not built yet.
+A flit whose beat 0 holds only padding would put its first body word on
+``m_rx`` in R7 to R9, so the FEC offers the first beat with a payload word
+in R2 beside beat 0. ``rgl_rx_beat_fec`` corrects all four beats in R1, one
+bank of compares per beat, from the syndromes as they complete, and writes
+the corrected beats back into its beat registers. Beat 0 goes to its output
+register from its bank and beats 1 to 3 follow from the registers. When the
+payload words of corrected beat 0 are all zero and a later beat has one
+that is not, the FEC sets ``m_lead_valid`` in R2 with ``m_lead_index`` (*k*)
+and ``m_lead_data``, beat *k* read from its register. Only words 0 to 58
+count, because words past the used-word count are zero by the placement
+rule, and words 59 to 63 of beat 3 hold the link payload, CRC and parity.
+Beat *k* leaves its register no earlier than the end of R2 + *k*, so the
+lead and the in-order beats both come from it.
+
+The sequencer passes the lead with a shown arrival and never with a
+release. The unpacker decides in R4, from its carry, whether to walk the
+lead beat (no packet open, so beats 0 to *k* - 1 are padding) or the
+in-order beats. ``make unit-fec`` checks the lead of about 300 flits a seed
+with leading zero beats, with and without correctable errors in them.
 
 Latency at every width
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -559,10 +571,11 @@ with zeros in place of the parity, which leaves parity times x^2. The parity is
 that times x^253 (x^255 = 1 mod g). Both steps of beat 3 fall in its input
 cycle, so the protect stage is one register deep.
 
-For integration the beat enters in T3 of the share that completes it, from
-tx protect's stage-3 copy of the packer's beat register or from the replay
-unit, and ``m_beat_*`` in T4 is tap 1 of the lane striper. The link payload
-is in beat 3 by that beat's T3. Because a resent flit goes through the same
+For integration the beat enters in T3 of the share that completes it (T2 at
+x1), from tx protect's stage-3 copy of the packer's beat register (the
+packer's register at x1) or from the replay unit, and ``m_beat_data`` one
+cycle later is tap 1 of the lane striper. The link payload is in beat 3 by
+the cycle that beat enters. Because a resent flit goes through the same
 accumulation, the replay rows need not store CRC or parity terms.
 
 Receive
@@ -579,6 +592,10 @@ port                 dir    meaning
 ``m_beat_index``     out    index of the beat on ``m_beat_data``
 ``flit_count``       out    corrected used-word count, valid from R2 (with
                             beat 0) until the next flit's R2
+``m_lead_valid``     out    R2, beat 0's payload words are zero and beat
+                            ``m_lead_index`` is the first with one that is not
+``m_lead_index``     out    R2, the lead beat *k* (1 to 3)
+``m_lead_data``      out    R2, corrected beat *k*
 ``lp_valid``         out    R4, one pulse per flit
 ``good``             out    R4, the flit passed correction and the CRC
 ``lp``               out    R4, corrected link payload
@@ -596,22 +613,22 @@ cycle  work
 =====  =====================================================================
 <R1    beats 0 to 2 stored; per-class terms T0 and T1 and the CRC over 64
        bytes advance S0 = S0 + T0, S1 = S1 alpha^k + T1 and the CRC register
-R1     beat 3 completes S0, S1 and the CRC over bytes 192 to 241; beat 0 and
-       the link payload bytes are corrected; syndromes, the CRC XOR the
-       received field, and the corrected link payload registered
+R1     beat 3 completes S0, S1 and the CRC over bytes 192 to 241; all four
+       beats and the link payload bytes are corrected and the lead beat
+       found; syndromes, the CRC XOR the received field, the corrected link
+       payload and the corrected beats registered
 R2     alpha^k = S1/S0 through a log table, the code bound k < n, and the
-       uncorrectable cases (one syndrome zero, or k >= n); beat 1 corrected
+       uncorrectable cases (one syndrome zero, or k >= n)
 R3     the CRC check adds, for each corrected interleave, the term e(x)
        x^(8(249-p)) mod P of its value e at byte p (0 for parity bytes),
-       taken from a table by k; beat 2 corrected
-R4     ``good``, ``lp`` and the events registered; beat 3 corrected
+       taken from a table by k
+R4     ``good``, ``lp`` and the events registered
 =====  =====================================================================
 
 Correction compares alpha^d (alpha^D S0) with S1 for each of a beat's 64
 bytes, where D is the degree of the class's last byte in that beat and *d*
-the byte's distance from it. One bank of 64 compares therefore serves every
-beat, and it is free again before the next flit's R1, because a flit takes
-four beats. The depth is the same whether nothing or three bytes are
-corrected. A beat is held in its own register until its correction cycle,
-and at one beat per cycle the next flit's beat *b* arrives just after it is
-read.
+the byte's distance from it. Each beat has a bank of 64 compares with its
+own constants, so all four beats are corrected in R1, as the lead beat
+needs. The depth is the same whether nothing or three bytes are corrected.
+A beat is held in its own register, corrected from R1 on, until it leaves,
+and at one beat per cycle the next flit's beat *b* arrives just after.

@@ -99,6 +99,7 @@ module rgl_link #(
   wire                   pk_flit_done;           // last share of a slot is in
   wire [`RGL_BEAT_W-1:0] pk_beat;                // small build, beat of the share
   wire                   pk_beat_done;           // small build, the share completes its beat
+  wire                   pk_beat_early;          // small build, x1: the beat is protected in T2
 
   // REPLAY
   wire                   rp_slot_new;            // slot given to new data
@@ -123,7 +124,7 @@ module rgl_link #(
   // TX PROTECT
   wire [63:0]            tp_pay_crc;             // T2, terms of the payload region
   wire [47:0]            tp_pay_parity;
-  wire [LANES*`RGL_LANE_BITS-1:0] tp_flit;       // T3, protected flit or unprotected beat
+  wire [LANES*`RGL_LANE_BITS-1:0] tp_flit;       // T3, protected flit (large build)
   wire [LANES*`RGL_LANE_BITS-1:0] tp_beat;       // small build, T4, protected beat
   wire                   tp_flit_valid;
   wire [3:0]             tp_share;
@@ -149,6 +150,9 @@ module rgl_link #(
   // RX FEC
   wire [RX_WORDS_BITS-1:0] fe_flit_words;        // R2, corrected, beat b in R2+b
   wire [`RGL_BEAT_W-1:0] fe_flit_beat;
+  wire                   fe_lead_valid;          // R2, small build
+  wire [`RGL_BEAT_W-1:0] fe_lead_beat;
+  wire [`RGL_BEAT_BITS-1:0] fe_lead_words;
   wire [`RGL_COUNT_W-1:0] fe_flit_count;
   wire                   fe_flit_valid;
   wire                   fe_lp_valid;            // R4, a flit was checked
@@ -161,12 +165,12 @@ module rgl_link #(
   wire                   sq_upk_valid;           // R2, a beat a cycle on the small build
   wire [RX_WORDS_BITS-1:0] sq_upk_words;
   wire [`RGL_BEAT_W-1:0] sq_upk_beat;
-  // lead beat of an arrival whose beat 0 is all zero, small build
-  wire                   sq_upk_lead_valid = 1'b0;
-  wire [`RGL_BEAT_W-1:0] sq_upk_lead_beat = {`RGL_BEAT_W{1'b0}};
-  wire [`RGL_BEAT_BITS-1:0] sq_upk_lead_words = {`RGL_BEAT_BITS{1'b0}};
   wire [`RGL_COUNT_W-1:0] sq_upk_count;
   wire                   sq_upk_deliver;         // R4, for the flit given at R2
+  // lead beat of an arrival whose beat 0 is all zero, small build
+  wire                   sq_upk_lead_valid;      // R2
+  wire [`RGL_BEAT_W-1:0] sq_upk_lead_beat;
+  wire [`RGL_BEAT_BITS-1:0] sq_upk_lead_words;
   wire [`RGL_SEQ_W-1:0]  sq_ack;
   wire                   sq_msg_valid;
   wire [`RGL_MSG_W-1:0]  sq_msg;
@@ -263,7 +267,8 @@ module rgl_link #(
       .share            (pk_share),
       .flit_done        (pk_flit_done),
       .beat             (pk_beat),
-      .beat_done        (pk_beat_done)
+      .beat_done        (pk_beat_done),
+      .beat_early       (pk_beat_early)
   );
 
   rgl_replay #(
@@ -289,6 +294,7 @@ module rgl_link #(
       .pk_flit_done     (pk_flit_done),
       .pk_beat          (pk_beat),
       .pk_beat_done     (pk_beat_done),
+      .pk_beat_early    (pk_beat_early),
       .pay_crc          (tp_pay_crc),
       .pay_parity       (tp_pay_parity),
       .rx_lp_valid      (fe_lp_valid),
@@ -325,6 +331,7 @@ module rgl_link #(
       .pk_flit_done     (pk_flit_done),
       .pk_beat          (pk_beat),
       .pk_beat_done     (pk_beat_done),
+      .pk_beat_early    (pk_beat_early),
       .pay_crc          (tp_pay_crc),
       .pay_parity       (tp_pay_parity),
       .rp_valid         (rp_out_valid),
@@ -430,6 +437,9 @@ module rgl_link #(
       .flit_words       (fe_flit_words),
       .flit_beat        (fe_flit_beat),
       .flit_count       (fe_flit_count),
+      .lead_valid       (fe_lead_valid),
+      .lead_beat        (fe_lead_beat),
+      .lead_words       (fe_lead_words),
       .flit_valid       (fe_flit_valid),
       .lp_valid         (fe_lp_valid),
       .good             (fe_good),
@@ -455,11 +465,17 @@ module rgl_link #(
       .fe_lp_valid      (fe_lp_valid),
       .fe_good          (fe_good),
       .fe_lp            (fe_lp),
+      .fe_lead_valid    (fe_lead_valid),
+      .fe_lead_beat     (fe_lead_beat),
+      .fe_lead_words    (fe_lead_words),
       .upk_valid        (sq_upk_valid),
       .upk_words        (sq_upk_words),
       .upk_beat         (sq_upk_beat),
       .upk_count        (sq_upk_count),
       .upk_deliver      (sq_upk_deliver),
+      .upk_lead_valid   (sq_upk_lead_valid),
+      .upk_lead_beat    (sq_upk_lead_beat),
+      .upk_lead_words   (sq_upk_lead_words),
       .ack_seq          (sq_ack),
       .msg_valid        (sq_msg_valid),
       .msg              (sq_msg),

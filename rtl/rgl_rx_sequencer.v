@@ -22,6 +22,9 @@ module rgl_rx_sequencer #(
     input wire                                                      fe_lp_valid,
     input wire                                                      fe_good,
     input wire [                                     `RGL_LP_W-1:0] fe_lp,
+    input wire                                                      fe_lead_valid,
+    input wire [                                   `RGL_BEAT_W-1:0] fe_lead_beat,
+    input wire [                                 `RGL_BEAT_BITS-1:0] fe_lead_words,
 
     // UNPACKER, R2 and R4, a beat a cycle from R2 on the small build
     output wire                                                      upk_valid,
@@ -29,6 +32,9 @@ module rgl_rx_sequencer #(
     output wire [                                   `RGL_BEAT_W-1:0] upk_beat,
     output wire [                                  `RGL_COUNT_W-1:0] upk_count,
     output wire                                                      upk_deliver,
+    output wire                                                      upk_lead_valid,
+    output wire [                                   `RGL_BEAT_W-1:0] upk_lead_beat,
+    output wire [                                 `RGL_BEAT_BITS-1:0] upk_lead_words,
 
     // LINK PAYLOAD
     output wire [`RGL_SEQ_W-1:0] ack_seq,
@@ -86,7 +92,8 @@ module rgl_rx_sequencer #(
   wire rd_ready;
   wire rel_held = slot_valid_reg[rel_slot] & (slot_seq_reg[rel_slot] == rel_reg);
   wire rel_missing = ~rel_held;
-  wire rd_issue = active & rel_held & rd_ready;
+  wire rel_phase;  // small build: a release read meets no hold write if it starts now
+  wire rd_issue = active & rel_held & rd_ready & rel_phase;
 
   // R2 UNPACKER INPUT
   wire [DATA_W-1:0] hold_rdata;
@@ -131,10 +138,16 @@ module rgl_rx_sequencer #(
       // The whole flit comes in one beat, always beat 0.
       // verilator lint_off UNUSEDSIGNAL
       wire [`RGL_BEAT_W-1:0] unused_beat = fe_flit_beat;
+      wire unused_lead = fe_lead_valid | (|fe_lead_beat) | (|fe_lead_words);
       // verilator lint_on UNUSEDSIGNAL
+
+      assign upk_lead_valid = 1'b0;
+      assign upk_lead_beat = {`RGL_BEAT_W{1'b0}};
+      assign upk_lead_words = {`RGL_BEAT_BITS{1'b0}};
 
       assign arrival = fe_flit_valid;
       assign rel_beats = 1'b0;
+      assign rel_phase = 1'b1;
       assign upk_valid = active & (rd_r2_reg | fe_flit_valid);
       assign upk_words = rd_r2_reg ? hold_rdata[`RGL_PAY_BITS-1:0] : fe_flit_words;
       assign upk_count = rd_r2_reg ? hold_rdata[`RGL_PAY_BITS+:`RGL_COUNT_W] : fe_flit_count;
@@ -185,10 +198,29 @@ module rgl_rx_sequencer #(
 
       assign arrival = fe_flit_valid & ~fe_more_reg;
       assign rel_beats = rel_on_reg;
+
+      // RELEASE PHASE
+      // Hold beat b of an arrival is written in R4+b and release beat b read in X+b, in the
+      // bank of the beat's parity. A release that starts an even number of cycles after an
+      // arrival's R2, up to four, could meet that arrival's hold write, so it waits a cycle.
+      reg [2:0] since_arrival_reg;  // cycles since the last arrival's R2, saturated
+
+      always @(posedge clk) begin
+        if (!rst_n || link_reset) since_arrival_reg <= 3'd7;
+        else if (arrival) since_arrival_reg <= 3'd1;
+        else if (since_arrival_reg != 3'd7) since_arrival_reg <= since_arrival_reg + 3'd1;
+      end
+
+      assign rel_phase = ~arrival & (since_arrival_reg != 3'd2) & (since_arrival_reg != 3'd4);
       assign upk_valid = active & (rel_on_reg | shown_beat);
       assign upk_words = rel_on_reg ? hold_rdata : fe_flit_words;
       assign upk_beat = rel_on_reg ? rel_beat_reg : fe_flit_beat;
       assign upk_count = rel_on_reg ? rel_count_reg : fe_flit_count;
+
+      // The lead beat goes with a shown arrival only, a release never has one.
+      assign upk_lead_valid = shown_r2 & fe_lead_valid;
+      assign upk_lead_beat = fe_lead_beat;
+      assign upk_lead_words = fe_lead_words;
 
       always @(posedge clk) begin
         if (!rst_n || link_reset) begin
@@ -260,17 +292,25 @@ module rgl_rx_sequencer #(
 
   wire rel_step = rd_issue | deliver_now;
   wire [SEQ_W-1:0] rel_next = rel_reg + {{(SEQ_W - 1) {1'b0}}, rel_step};
-  wire [SEQ_W-1:0] nak_ptr_dist = nak_ptr_reg - rel_reg;
+
+  // Both nak pointers trail the release pointer by at most one number, so
+  // falling behind is kept in a flag set when the release pointer steps
+  // past them. No subtract or add of the release pointer reaches them.
+  reg nak_ptr_behind_reg;
+  reg nak_lim_behind_reg;
   wire [SEQ_W-1:0] nak_lim_dist = nak_lim_reg - rel_reg;
-  wire nak_ptr_behind = nak_ptr_dist[SEQ_W-1];
-  wire nak_lim_behind = nak_lim_dist[SEQ_W-1];
-  wire [SEQ_W-1:0] nak_ptr_now = nak_ptr_behind ? rel_reg : nak_ptr_reg;
-  wire [SEQ_W-1:0] nak_lim_now = nak_lim_behind ? rel_reg : nak_lim_reg;
+  wire [SEQ_W-1:0] nak_ptr_now = nak_ptr_behind_reg ? rel_reg : nak_ptr_reg;
+  wire [SEQ_W-1:0] nak_lim_now = nak_lim_behind_reg ? rel_reg : nak_lim_reg;
+  wire [SEQ_W-1:0] rel_one = rel_reg + 1'b1;
+  wire [SEQ_W-1:0] nak_ptr_one = nak_ptr_reg + 1'b1;
+  wire [SEQ_W-1:0] nak_ptr_step = nak_ptr_behind_reg ? rel_one : nak_ptr_one;
+  wire nak_ptr_at_rel = nak_ptr_behind_reg | (nak_ptr_reg == rel_reg);
+  wire nak_lim_at_rel = nak_lim_behind_reg | (nak_lim_reg == rel_reg);
   wire nak_due = nak_ptr_now != nak_lim_now;
   // both candidates looked up in parallel, selected after the compare
   wire [SLOT_W-1:0] nak_slot = nak_ptr_reg[SLOT_W-1:0];
   wire ptr_held = slot_valid_reg[nak_slot] & (slot_seq_reg[nak_slot] == nak_ptr_reg);
-  wire nak_held = nak_ptr_behind ? rel_held : ptr_held;
+  wire nak_held = nak_ptr_behind_reg ? rel_held : ptr_held;
   wire gap_open = busy | nak_due | gbn_out_reg | gbn_pend_reg;
   wire retry_due = gap_open & (retry_reg >= nak_retry) & (nak_retry != 16'd0);
 
@@ -361,6 +401,8 @@ module rgl_rx_sequencer #(
       shown_r4_reg <= 1'b0;
       nak_ptr_reg <= {SEQ_W{1'b0}};
       nak_lim_reg <= {SEQ_W{1'b0}};
+      nak_ptr_behind_reg <= 1'b0;
+      nak_lim_behind_reg <= 1'b0;
       gbn_pend_reg <= 1'b0;
       gbn_out_reg <= 1'b0;
       gbn_seq_reg <= {SEQ_W{1'b0}};
@@ -395,13 +437,26 @@ module rgl_rx_sequencer #(
       shown_r4_reg <= shown_r3_reg;
 
       // selective naks
-      if (retry_due) nak_ptr_reg <= rel_next;
-      else if (load_sel || skip_held) nak_ptr_reg <= nak_ptr_now + 1'b1;
-      else nak_ptr_reg <= nak_ptr_now;
-      if (hold && (seq_dist > nak_lim_dist || nak_lim_behind)) nak_lim_reg <= seq;
-      else if (bad_flit && nak_ptr_now == rel_reg && nak_lim_now == rel_reg && rel_missing)
-        nak_lim_reg <= rel_reg + 1'b1;
-      else nak_lim_reg <= nak_lim_now;
+      if (retry_due) begin
+        nak_ptr_reg <= rel_reg;
+        nak_ptr_behind_reg <= rel_step;
+      end else if (load_sel || skip_held) begin
+        nak_ptr_reg <= nak_ptr_step;
+        nak_ptr_behind_reg <= 1'b0;
+      end else begin
+        nak_ptr_reg <= nak_ptr_now;
+        nak_ptr_behind_reg <= nak_ptr_at_rel & rel_step;
+      end
+      if (hold && (seq_dist > nak_lim_dist || nak_lim_behind_reg)) begin
+        nak_lim_reg <= seq;
+        nak_lim_behind_reg <= (seq_dist == {SEQ_W{1'b0}}) & rel_step;
+      end else if (bad_flit && nak_ptr_at_rel && nak_lim_at_rel && rel_missing) begin
+        nak_lim_reg <= rel_one;
+        nak_lim_behind_reg <= 1'b0;
+      end else begin
+        nak_lim_reg <= nak_lim_now;
+        nak_lim_behind_reg <= nak_lim_at_rel & rel_step;
+      end
 
       // go-back-N nak
       if (drop && !gbn_out_reg && !gbn_pend_reg) begin
