@@ -27,8 +27,9 @@ test-sim:
 
 test-verilator:
 	@st=0; \
-	$(call check,formatter-verilator-build,mkdir -p $(FORMATTER_BUILD)/verilator && cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) -f $(FORMATTER_LIST) --top-module tb -Mdir $(FORMATTER_BUILD)/verilator -o vtb) \
-	$(foreach seed,$(SEEDS),$(call check,formatter-verilator-$(seed),cd $(ROOT) && $(FORMATTER_BUILD)/verilator/vtb +verilator+seed+$(seed) $(call VL_COV_RUN,formatter-$(seed)) && grep -q '^PASS' $(LOG_DIR)/formatter-verilator-$(seed).log)) \
+	$(foreach lanes,$(LANES_LIST), \
+	  $(call check,formatter-x$(lanes)-verilator-build,mkdir -p $(FORMATTER_BUILD)/verilator_x$(lanes) && cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) $(VL_COV_FLAGS) -GLANES=$(lanes) -f $(FORMATTER_LIST) --top-module tb -Mdir $(FORMATTER_BUILD)/verilator_x$(lanes) -o vtb) \
+	  $(foreach seed,$(SEEDS),$(call check,formatter-x$(lanes)-verilator-$(seed),cd $(ROOT) && $(FORMATTER_BUILD)/verilator_x$(lanes)/vtb +verilator+seed+$(seed) $(call VL_COV_RUN,formatter-x$(lanes)-$(seed)) && grep -q '^PASS' $(LOG_DIR)/formatter-x$(lanes)-verilator-$(seed).log))) \
 	exit $$st
 
 lint:
