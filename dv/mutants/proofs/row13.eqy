@@ -10,6 +10,9 @@ join *
 
 [partition rgl_lane_stripe]
 name row13 restart_reg,flit_start,beat_index
+# ten receive bytes a partition, as a partition of one byte takes less time to
+# prove than to start
+merge /g_rx_byte\[(\d*)0\]\.value/ /g_rx_byte\[\1\d\]\..*/
 
 [strategy row13]
 use sby
