@@ -41,20 +41,7 @@ module rgl_rx_beat_parse (
   integer q;
   integer d;
 
-  // TABLE LOOKUP, the union of the rows that a one-hot set selects
-  function [WORDS-1:0] row_union;
-    input [TW-1:0] table_rows;
-    input [WORDS-1:0] select;
-    integer entry;
-    begin
-      row_union = {WORDS{1'b0}};
-      for (entry = 0; entry < WORDS; entry = entry + 1) begin
-        if (select[entry]) begin
-          row_union = row_union | table_rows[WORDS*entry+:WORDS];
-        end
-      end
-    end
-  endfunction
+  `include "rgl_rx_beat.vh"
 
   // R2 REGISTERS
   reg                      r3_valid_reg;
