@@ -100,6 +100,17 @@ equiv_cmd = cd $(ROOT) && tools/equiv.sh $(1) $(call synth_dir,$(1)) $(EQUIV_DIR
 synth_checks = $(foreach b,$(BUILDS),$(call check,synth-$(b),$(call synth_cmd,$(b))) \
   $(call check,equiv-$(b),$(call equiv_cmd,$(b))))
 
+# NETLIST SIMULATION
+# $(call netlist_test,TEST,LANES): TEST on the synthesized netlist of a build,
+# with the kit's cell models (timing off) and the macro models. Nothing is
+# drawn at random, so every register starts unknown and the testbench's
+# known-output assertions see what reset leaves.
+NETLIST_PACKETS ?= 300
+CELL_MODELS = $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v) $(ASAP7)/verilog/stdcell/empty.v
+netlist_test = $(call sim_run,netlist-$(2)-$(1),$(TOP_SEED),-nospecify -f dv/tb/tb_netlist.f \
+  +define+TB_LANES=$(2) $(CELL_MODELS) $(call synth_dir,$(2))/rgl_link.v --top $(TB_TOP) \
+  +test=$(1) +packets=$(NETLIST_PACKETS))
+
 # PLACE AND ROUTE
 # The stock flow with the router in OpenROAD's place, from the synthesized
 # netlist and the layout settings in syn/config.mk. Not run yet.
