@@ -79,7 +79,7 @@ slang_lint = cd $(ROOT) && slang --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS
   --top $(TOP) -G LANES=$(1) $(RTL_SOURCES)
 
 .DEFAULT_GOAL := help
-.PHONY: help lint test elab model synth mutants clean rtl-build
+.PHONY: help lint test elab model synth netlist-sim mutants clean rtl-build
 
 help:
 	@echo "make lint      Verilator and slang on each build ($(BUILDS))"
@@ -88,6 +88,7 @@ help:
 	@echo "make formal    the formal proofs of dv/formal"
 	@echo "make coverage  line, branch and cover-point coverage of the unit and top-level tests"
 	@echo "make model     the protocol models (not in CI)"
+	@echo "make netlist-sim  clean traffic on the netlists of make synth (not in CI)"
 	@echo "make synth     synthesis of each build ($(BUILDS)), reports in build/synth/lanesN, and its equivalence"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
 	@echo "make mutant-proofs  equivalence proofs of the mutants that survive their tests"
@@ -152,6 +153,11 @@ model:
 
 synth:
 	@st=0; $(synth_checks) exit $$st
+
+# one top-level test on the netlist of each build that make synth left
+NETLIST_TEST ?= clean_traffic
+netlist-sim:
+	@st=0; $(foreach b,$(BUILDS),$(call check,netlist-$(b),$(call netlist_test,$(NETLIST_TEST),$(b)))) exit $$st
 
 mutants:
 	@dv/mutants/run.sh $(MUTANT_JOBS) $(MUTANT_UNITS)

@@ -21,9 +21,13 @@ module tb;
   rgl_port_if #(.LANES(LANES)) if_b (.clk(clk));
 
   // INSTANCE A
+`ifdef TB_NETLIST
+  rgl_link u_a (
+`else
   rgl_link #(
       .LANES(LANES)
   ) u_a (
+`endif
       .clk              (clk),
       .rst_n            (if_a.rst_n),
       .s_tx_valid       (if_a.s_tx_valid),
@@ -72,9 +76,13 @@ module tb;
   );
 
   // INSTANCE B
+`ifdef TB_NETLIST
+  rgl_link u_b (
+`else
   rgl_link #(
       .LANES(LANES)
   ) u_b (
+`endif
       .clk              (clk),
       .rst_n            (if_b.rst_n),
       .s_tx_valid       (if_b.s_tx_valid),
@@ -135,6 +143,20 @@ module tb;
   assert property (@(posedge clk) !if_a.rst_n |-> !if_a.s_tx_ready);
   a_tx_ready_in_reset_b :
   assert property (@(posedge clk) !if_b.rst_n |-> !if_b.s_tx_ready);
+
+  // KNOWN CONTROL OUTPUTS OUT OF RESET
+  // A synthesized netlist starts from X, so these catch a control register
+  // that reset does not reach.
+  a_control_known_a :
+  assert property (@(posedge clk) if_a.rst_n |-> !$isunknown(
+      {if_a.s_tx_ready, if_a.s_tx_credit_ready, if_a.m_rx_valid, if_a.irq, if_a.phy_retrain,
+       if_a.phy_tx_valid, if_a.phy_lane_idle, if_a.pready, if_a.pslverr}
+  ));
+  a_control_known_b :
+  assert property (@(posedge clk) if_b.rst_n |-> !$isunknown(
+      {if_b.s_tx_ready, if_b.s_tx_credit_ready, if_b.m_rx_valid, if_b.irq, if_b.phy_retrain,
+       if_b.phy_tx_valid, if_b.phy_lane_idle, if_b.pready, if_b.pslverr}
+  ));
 
   rgl_tests env;
 
