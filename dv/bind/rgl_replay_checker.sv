@@ -16,6 +16,10 @@ module rgl_replay_checker #(
     input logic [ `RGL_SEQ_W-1:0] side_seq_reg   [   2],
     input logic [ `RGL_SEQ_W-1:0] row_seq_reg    [ROWS],
     input logic                   decide,
+    input logic                   pick_sel,
+    input logic                   pick_gbn,
+    input logic                   held_resend,
+    input logic [ `RGL_SEQ_W-1:0] gbn_eff,
     input logic                   sel_copy,
     input logic [ `RGL_SEQ_W-1:0] queue_head_seq,
     input logic                   t2_write,
@@ -89,6 +93,48 @@ module rgl_replay_checker #(
   )) == '0)
   else $error("a row was freed without an acknowledgement covering it");
 
+  // a side entry is freed only by an acknowledgement that covers its flit
+  logic [1:0] side_covered;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      automatic logic [SeqW-1:0] d = SeqW'(side_seq_reg[e] - base_reg);
+      side_covered[e] = (lp_use && ack_dist <= span && d < ack_dist)
+          || (held && high_dist < span && d > low_dist && d <= high_dist);
+    end
+  end
+
+  a_side_freed_by_ack :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) !$past(
+      link_reset
+  ) |-> ($past(
+      side_valid_reg
+  ) & ~side_valid_reg & ~$past(
+      side_covered
+  )) == '0)
+  else $error("a side entry was freed without an acknowledgement covering it");
+
+  // a valid row keeps its number until it is freed
+  logic [ROWS-1:0] row_valid_last;
+  logic [SeqW-1:0] row_seq_last[ROWS];
+  logic [ROWS-1:0] renumbered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) row_valid_last <= '0;
+    else row_valid_last <= row_valid_reg;
+    row_seq_last <= row_seq_reg;
+  end
+
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      renumbered[r] = row_valid_last[r] && row_valid_reg[r] && row_seq_reg[r] != row_seq_last[r];
+    end
+  end
+
+  a_row_keeps_number :
+  assert property (@(posedge clk) disable iff (!rst_n) renumbered == '0)
+  else $error("a valid row took a second number");
+
   a_free_only_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (free_mask & ~row_valid_reg) == '0)
   else $error("free mask names an empty row");
@@ -124,6 +170,152 @@ module rgl_replay_checker #(
       (!side_valid_reg[1] || SeqW'(side_seq_reg[1] - base_reg) < span))
   else $error("side store holds an acknowledged flit");
 
+  // side entries hold distinct flits that no row holds
+  wire side_twice = side_valid_reg == 2'b11 && side_seq_reg[0] == side_seq_reg[1];
+  logic [1:0] side_in_row;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      side_in_row[e] = side_valid_reg[e] && row_valid_reg[side_seq_reg[e][ROW_W-1:0]] &&
+          row_seq_reg[side_seq_reg[e][ROW_W-1:0]] == side_seq_reg[e];
+    end
+  end
+
+  a_side_one_place :
+  assert property (@(posedge clk) disable iff (!rst_n) !side_twice && side_in_row == '0)
+  else $error("a flit is held in two places");
+
+  // NO RESEND AFTER ITS ACKNOWLEDGEMENT
+  // A held range frees flits inside the span, so each number freed that way
+  // is marked until it is written again. A resend is decided in T1 and leaves
+  // in T3, and its number must be unacknowledged when it is decided, by every
+  // acknowledgement that took effect before.
+  wire active = link_state == `RGL_LINK_ACTIVE;
+  logic [(1 << SeqW)-1:0] held_acked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      held_acked <= '0;
+    end else begin
+      if (held && high_dist < span && low_dist < high_dist) begin
+        for (int d = 1; d < `RGL_SEQ_HALF; d++) begin
+          if (SeqW'(d) > low_dist && SeqW'(d) <= high_dist) held_acked[SeqW'(base_reg+d)] <= 1'b1;
+        end
+      end
+      if (t2_write) held_acked[next_reg] <= 1'b0;
+    end
+  end
+
+  // nothing freed by a held range stays stored
+  logic [ROWS-1:0] row_held_acked;
+
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      row_held_acked[r] = row_valid_reg[r] && held_acked[row_seq_reg[r]];
+    end
+  end
+
+  a_stored_unacked :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) row_held_acked == '0 &&
+      !(side_valid_reg[0] && held_acked[side_seq_reg[0]]) &&
+      !(side_valid_reg[1] && held_acked[side_seq_reg[1]]))
+  else $error("a flit freed by a held range is still stored");
+
+  wire [SeqW-1:0] resend_seq = pick_sel ? queue_head_seq : gbn_eff;
+  wire resend_decided = decide && active && (pick_sel || pick_gbn);
+  wire resend_unacked = SeqW'(resend_seq - base_reg) < span && !held_acked[resend_seq];
+
+  a_resend_unacked :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      resend_decided |-> resend_unacked)
+  else $error("flit %0d resent after its acknowledgement", resend_seq);
+
+  // the slot leaves in T3 with the number decided
+  logic [1:0] resend_pipe;
+  logic [SeqW-1:0] resend_seq_t2;
+  logic [SeqW-1:0] resend_seq_t3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset) resend_pipe <= '0;
+    else resend_pipe <= {resend_pipe[0], resend_decided};
+    resend_seq_t2 <= resend_seq;
+    resend_seq_t3 <= resend_seq_t2;
+  end
+
+  a_resend_out_decided :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      resend_pipe[1] |-> out_valid && out_resend && out_seq == resend_seq_t3)
+  else $error("resend slot left with flit %0d, not %0d as decided", out_seq, resend_seq_t3);
+
+  // SELECTIVE NAK BOUND
+  // Every selective nak taken into the queue for an unacknowledged flit is
+  // followed, and the flit must be resent in one of the next 16 slots decided
+  // while the link is active, unless it is acknowledged first. The held range
+  // that stands in for a lost nak names the oldest flit, so its own ack
+  // covers that flit whenever it makes progress.
+  localparam int Trackers = 32;
+  localparam int NakSlots = 16;
+
+  wire nak_sel = lp_use && lp_msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL &&
+      lp_msg[`RGL_MSG_SUB] == `RGL_SUB_NAK && !lp_msg[`RGL_NAK_GBN];
+  wire [SeqW-1:0] nak_seq = lp_msg[`RGL_NAK_SEQ];
+  wire [SeqW-1:0] nak_dist = SeqW'(nak_seq - base_reg);
+  wire nak_taken = nak_sel && nak_dist < span && !held_acked[nak_seq] &&
+      !(ack_dist <= span && nak_dist < ack_dist) && queue_count_reg < 5'(NakSlots);
+  // a held range that queues the resend of the oldest flit counts as its nak
+  wire [SeqW-1:0] missing_seq = lp_msg[`RGL_HELD_MISSING];
+  wire held_taken = held_resend && !held_acked[missing_seq] && !(ack_dist <= span && ack_dist != 0)
+      && queue_count_reg < 5'(NakSlots);
+  wire [SeqW-1:0] taken_seq = nak_taken ? nak_seq : missing_seq;
+
+  logic [Trackers-1:0] track_valid;
+  logic [SeqW-1:0] track_seq[Trackers];
+  logic [4:0] track_slots[Trackers];
+  logic [Trackers-1:0] track_late;
+  logic track_overflow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      track_valid <= '0;
+      track_overflow <= 1'b0;
+    end else begin
+      automatic bit placed = !(nak_taken || held_taken);
+      for (int k = 0; k < Trackers; k++) begin
+        automatic logic [SeqW-1:0] d = SeqW'(track_seq[k] - base_reg);
+        automatic bit acked = (lp_use && ack_dist <= span && d < ack_dist)
+            || (held && high_dist < span && low_dist < high_dist && d > low_dist && d <= high_dist);
+        if (track_valid[k]) begin
+          if ((decide && active && pick_sel && queue_head_seq == track_seq[k]) || acked) begin
+            track_valid[k] <= 1'b0;
+          end else if (decide && active) begin
+            track_slots[k] <= track_slots[k] + 1'b1;
+          end
+        end else if (!placed) begin
+          track_valid[k] <= 1'b1;
+          track_seq[k] <= taken_seq;
+          track_slots[k] <= '0;
+          placed = 1'b1;
+        end
+      end
+      track_overflow <= !placed;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < Trackers; k++) begin
+      track_late[k] = track_valid[k] && decide && active && track_slots[k] == 5'(NakSlots - 1)
+          && !(pick_sel && queue_head_seq == track_seq[k]);
+    end
+  end
+
+  a_nak_resent :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) track_late == '0)
+  else $error("a selective nak was not resent within %0d slots", NakSlots);
+
+  a_nak_trackers :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) !track_overflow)
+  else $error("more selective naks outstanding than the checker follows");
+
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= 5'd16)
   else $error("selective queue count beyond its depth");
@@ -150,6 +342,10 @@ bind rgl_replay rgl_replay_checker #(
     .side_seq_reg   (side_seq_reg),
     .row_seq_reg    (row_seq_reg),
     .decide         (decide),
+    .pick_sel       (pick_sel),
+    .pick_gbn       (pick_gbn),
+    .held_resend    (held_resend),
+    .gbn_eff        (gbn_eff),
     .sel_copy       (sel_copy),
     .queue_head_seq (queue_head_seq),
     .t2_write       (t2_write),
