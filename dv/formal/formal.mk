@@ -1,10 +1,13 @@
 # FORMAL
 # Every dv/formal/NAME.sby is one proof (check formal-NAME), run by SymbiYosys
 # from the root folder with its work folder in build/formal/NAME. The proofs
-# run side by side and report in list order. Only a proof that ends PASS
-# passes: a failed, undecided or timed-out proof is FAIL.
+# run side by side, FORMAL_JOBS at a time, and report in list order. Only a
+# proof that ends PASS passes: a failed, undecided or timed-out proof is FAIL.
+# The replay_* proofs form a chain in which each assumes what the ones before
+# it prove (doc/test_plan.rst), so the chain holds only when all of them pass.
 FORMAL_PROOFS = $(sort $(basename $(notdir $(wildcard $(ROOT)/dv/formal/*.sby))))
 FORMAL_DIR = $(BUILD_DIR)/formal
+FORMAL_JOBS ?= $(words $(FORMAL_PROOFS) x)
 # a wall-clock limit, wide because CI runs the proofs beside the tests and a
 # loaded machine stretched two of them past 270 s
 FORMAL_TIMEOUT ?= 1200
@@ -18,7 +21,7 @@ FORMAL_CHECKS = $(addprefix formal-,$(FORMAL_PROOFS))
 formal:
 	@st=0; mkdir -p $(LOG_DIR); rm -f $(FORMAL_CHECKS:%=$(LOG_DIR)/%.out); \
 	$(if $(FORMAL_PROOFS),,echo "FAIL formal"; echo "  no proof in dv/formal"; st=1;) \
-	printf '%s\n' $(FORMAL_CHECKS) | xargs -P $(words $(FORMAL_CHECKS) x) -I{} \
+	printf '%s\n' $(FORMAL_CHECKS) | xargs -P $(FORMAL_JOBS) -I{} \
 	  sh -c '$(MAKE) --no-print-directory {} >$(LOG_DIR)/{}.out 2>&1'; \
 	for c in $(FORMAL_CHECKS); do \
 	  if [ -s $(LOG_DIR)/$$c.out ]; then cat $(LOG_DIR)/$$c.out; else echo "FAIL $$c"; echo "  no result"; st=1; fi; \

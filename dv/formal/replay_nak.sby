@@ -1,0 +1,18 @@
+# Replay unit at LANES=4, the proofs before assumed: a selective nak, or a held range standing in for one, queued for an unacknowledged flit is resent within 16 slots decided while the link is active. Unbounded: k-induction, depth 2.
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I rtl -G STEP=5 --top rgl_replay_formal rtl/rgl_ram_1rw.v rtl/rgl_replay.v dv/formal/rgl_replay_formal.sv
+prep -top rgl_replay_formal
+memory_map
+
+[files]
+rtl/rgl_defs.vh rtl/rgl_defs.vh
+rtl/rgl_ram_1rw.v rtl/rgl_ram_1rw.v
+rtl/rgl_replay.v rtl/rgl_replay.v
+dv/formal/rgl_replay_formal.sv dv/formal/rgl_replay_formal.sv

@@ -1,0 +1,18 @@
+# Replay unit at LANES=4, one free watched number, the proofs before assumed: a row is freed only by an acknowledgement that covers its number or by the copy to the side store, and a flit is stored, in one place, exactly while it is unacknowledged. Unbounded: k-induction, depth 2.
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I rtl -G STEP=3 --top rgl_replay_formal rtl/rgl_ram_1rw.v rtl/rgl_replay.v dv/formal/rgl_replay_formal.sv
+prep -top rgl_replay_formal
+memory_map
+
+[files]
+rtl/rgl_defs.vh rtl/rgl_defs.vh
+rtl/rgl_ram_1rw.v rtl/rgl_ram_1rw.v
+rtl/rgl_replay.v rtl/rgl_replay.v
+dv/formal/rgl_replay_formal.sv dv/formal/rgl_replay_formal.sv
