@@ -954,6 +954,15 @@ Transmitter
   (``NAK_IGNORED``) and ignored. A nak that finds the queue full is dropped,
   and the receiver's retry repeats it. A queued resend whose flit is
   acknowledged before its slot is skipped.
+* Resend bound. A selective nak that is queued for an unacknowledged flit
+  takes effect in R4 (see Timers). The flit is resent by one of the first 16
+  slots whose first share cycle is after that R4 and falls while the link is
+  active, unless an acknowledgement or held range frees the flit first. The
+  same bound holds for a resend queued by a held range.
+* Acknowledged flits. A flit freed by an acknowledgement or held range in
+  R4 is not resent by any slot whose first share cycle is after that R4,
+  whether selective or go-back-N. A slot whose first share cycle is that R4
+  or earlier has already chosen its flit and sends it.
 * Go-back-N nak. It resends, in order, every flit from the one named that is
   still unacknowledged, in a row or the side store, skipping acknowledged
   ones. A go-back-N nak that arrives during a running go-back-N moves it back

@@ -300,13 +300,101 @@ run            checks                                                      statu
 model          the replay protocol (selective, go-back-N, held range,      passes
                init, lossy channel, 4-bit sequence space) and the cycle
                model of the slot scheduler and sequencer
-formal         credits, the hold buffer and in-order delivery              passes
+formal         credits, the hold buffers, in-order delivery and the        passes
+               replay rows (see Formal proofs)
 macro path     the top-level tests with ``RAM_MACROS=1``: the RAMs tiled   partly run
                from the platform macros (``RGL_USE_MACROS``) with their
                simulation models in ``dv/models``
 synth          the full large build, with the carry-select path and the    fails timing
                path from the ``s_tx`` pins to ``s_tx_ready`` reported
 =============  ==========================================================  ============
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof in ``dv/formal`` with SymbiYosys, each as
+its own check (``make formal-NAME``). A proof passes only when it ends PASS.
+A failed, undecided or timed-out proof fails the target. The solver takes
+only immediate assertions, so a harness in ``dv/formal`` states each
+property for the proof.
+
+===========================  ==============================================  ======================
+check                        property                                        kind
+===========================  ==============================================  ======================
+``formal-credit``            the sender stays within every received limit,   k-induction, depth 10
+                             is charged exactly what it sends, and a set
+                             flag covers one more beat, also while a beat
+                             waits
+``formal-hold_buffer``       a release read returns the slot's last hold     abc pdr, unbounded
+                             write (8 slots of 4 bits)
+``formal-hold_beat_buffer``  the same for the small build's beat buffer (4   bounded, depth 18
+                             slots of four beats)
+``formal-rx_sequencer``      flits are delivered in sequence order, each     bounded, depth 16
+                             number once (64 hold slots, flits as beats)
+===========================  ==============================================  ======================
+
+Replay rows
+~~~~~~~~~~~
+
+The replay unit has no parameter for its row count or sequence width, so its
+proofs run at the small build's size (``LANES=4``: 64 rows, 10-bit numbers,
+a selective queue of 16, slots of 4, 8 or 16 shares) with the row data cut
+away. One sequence number is watched. It is a free input held for the whole
+trace, so a property proved for it holds for every number. The proofs form a
+chain in the order of the table, and each assumes the properties of the
+proofs above it, which are proved for every reachable state. The first
+proves its row properties for the row of the watched number, so for every
+row, and the later ones assume them for all rows. The cover check then
+shows that the assumptions still let the unit reach the cases the properties
+are about. Each property is also a concurrent assertion in
+``rgl_replay_checker``, which is bound into the replay unit in every unit and
+top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 18 20
+
+   * - check
+     - property
+     - kind
+     - concurrent assertion
+   * - ``formal-replay_rows``
+     - a row holds one number at a time: a valid row holds an
+       unacknowledged number that maps to it, and a new flit is written only
+       to a free row. The span stays within half the sequence space.
+     - k-induction, depth 2
+     - ``a_rows_in_span``, ``a_row_keeps_number``, ``a_write_free_row``,
+       ``a_window``
+   * - ``formal-replay_side``
+     - side entries hold distinct unacknowledged numbers that no row holds
+     - k-induction, depth 2
+     - ``a_side_in_span``, ``a_side_one_place``
+   * - ``formal-replay_store``
+     - a row is freed only by an acknowledgement (cumulative or held range)
+       that covers its number, or by the copy of its flit to the side store.
+       A flit is stored, in one place, exactly while it is unacknowledged.
+     - k-induction, depth 2
+     - ``a_row_freed_by_ack``, ``a_side_freed_by_ack``,
+       ``a_stored_unacked``
+   * - ``formal-replay_resend``
+     - no flit is resent after its acknowledgement took effect: a selective
+       or go-back-N resend is decided only for an unacknowledged number, and
+       the slot leaves in T3 with that number
+     - k-induction, depth 2
+     - ``a_resend_unacked``, ``a_resend_out_decided``
+   * - ``formal-replay_nak``
+     - a selective nak, or a held range that stands in for one, queued for an
+       unacknowledged flit is resent within 16 slots decided while the link
+       is active (the resend bound of the interface specification, Replay
+       and sequencing)
+     - k-induction, depth 2
+     - ``a_nak_resent``
+   * - ``formal-replay_cover``
+     - with every replay property assumed, a row freed by a held range, a
+       resend from the side store, a go-back-N resend and a queued nak that
+       waits a slot are each reached
+     - cover, depth 20
+     - none
 
 Cover points
 ------------
