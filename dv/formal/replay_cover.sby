@@ -1,7 +1,8 @@
-# Replay unit at LANES=4 with every replay property assumed: a row freed by a held range, a resend from the side store, a go-back-N resend of the watched number and a queued nak that waits a slot are each reached. Cover, depth 20; an unreached point fails.
+# Replay unit at LANES=4 with every replay property assumed: a row freed by a held range, a resend from the side store, a go-back-N resend of the watched number and a queued nak that waits a slot are each reached. Cover, depth 20; an unreached point fails. VCD traces are off because writing them took longer than the search.
 [options]
 mode cover
 depth 20
+vcd off
 
 [engines]
 smtbmc bitwuzla
