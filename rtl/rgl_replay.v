@@ -274,7 +274,6 @@ module rgl_replay #(
       timer_reg <= 16'd0;
       expiries_reg <= 8'd0;
       row_free_reg <= 1'b0;
-      slot_kind_reg <= KIND_NOP;
     end else begin
       // rows: write of a new flit, side reservation, acks
       for (i = 0; i < ROWS; i = i + 1) begin
@@ -321,8 +320,14 @@ module rgl_replay #(
       else if (timer_expire) expiries_reg <= expiries_reg + 1'b1;
 
       row_free_reg <= active & window_open;
-      if (decide) slot_kind_reg <= kind_now;
     end
+  end
+
+  // A link reset leaves the kind of the running slot alone, so a flit that has
+  // started on phy_tx ends with the source of its earlier beats.
+  always @(posedge clk) begin
+    if (!rst_n) slot_kind_reg <= KIND_NOP;
+    else if (decide) slot_kind_reg <= kind_now;
   end
 
   always @(posedge clk) begin
@@ -338,8 +343,8 @@ module rgl_replay #(
   end
 
   // T2 REGISTERS
-  // A link reset turns the slots in flight into init flits but keeps them, so
-  // the PHY sees no gap.
+  // A link reset turns the slots in flight into init flits but keeps them and
+  // their source, so the PHY sees no gap and every flit's CRC covers its beats.
   always @(posedge clk) begin
     if (!rst_n) begin
       t2_valid_reg <= 1'b0;
@@ -350,15 +355,12 @@ module rgl_replay #(
     end else begin
       t2_valid_reg <= tx_run;
       t2_first_reg <= tx_run & tx_slot_start;
-      t2_kind_reg  <= link_reset ? KIND_NOP : slot_kind;
+      t2_kind_reg  <= slot_kind;
       if (decide) begin
         t2_copy_reg <= sel_copy;
         t2_side_reg <= (pick_sel & sel_from_side) | (pick_gbn & (gbn_in_side0 | gbn_in_side1));
       end
-      if (link_reset) begin
-        t2_copy_reg <= 1'b0;
-        t2_side_reg <= 1'b0;
-      end
+      if (link_reset) t2_copy_reg <= 1'b0;
     end
   end
 
@@ -397,9 +399,9 @@ module rgl_replay #(
     end else begin
       t3_valid_reg <= t2_valid_reg;
       t3_first_reg <= t2_first_reg;
-      t3_kind_reg  <= link_reset ? KIND_NOP : t2_kind_reg;
+      t3_kind_reg  <= t2_kind_reg;
       t3_copy_reg  <= ~link_reset & t2_read & t2_copy_reg;
-      t3_side_reg  <= ~link_reset & t2_side_reg;
+      t3_side_reg  <= t2_side_reg;
       if (link_reset) t3_payload_reg <= 1'b0;
       else if (t2_valid_reg && t2_first_reg) t3_payload_reg <= (t2_resend & active) | t2_lp_write;
       else if (t2_lp_write) t3_payload_reg <= 1'b1;

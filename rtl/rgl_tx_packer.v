@@ -377,7 +377,7 @@ module rgl_tx_packer #(
               share_word = share_word | ({WORD_W{base_hot[m]}} & window[(p-4*m)*WORD_W+:WORD_W]);
             end
           end
-          if (slot_first || link_reset || !rst_n) begin
+          if (slot_first || !rst_n) begin
             flit_idle[p*WORD_W+:WORD_W] = {WORD_W{1'b0}};
           end else begin
             flit_idle[p*WORD_W+:WORD_W] = flit_reg[p*WORD_W+:WORD_W];
@@ -517,9 +517,9 @@ module rgl_tx_packer #(
         closed_reg <= closed_now;
       end
 
-      if (link_reset) begin
-        count_reg <= {`RGL_COUNT_W{1'b0}};
-      end else if (placed != 6'd0) begin
+      // The running slot keeps its words and count over a link reset, so that a
+      // flit already started on phy_tx ends with a CRC over what was sent.
+      if (placed != 6'd0) begin
         count_reg <= count_end;
       end else if (slot_first) begin
         count_reg <= {`RGL_COUNT_W{1'b0}};
