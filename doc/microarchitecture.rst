@@ -352,7 +352,12 @@ Flow control owns the link state. ``fc_link_active`` is high in the active
 state; ``fc_link_reset`` is a one-cycle pulse when the link leaves the active
 state. On that pulse every unit discards its link state (sequence numbers,
 replay rows, hold slots, credits, queued words, the unpacker's carry), and it
-keeps it discarded until the link is active again.
+keeps it discarded until the link is active again. The slots already framed
+are the exception. Each keeps the source of its words (the packer's flit
+register, a replay row or the side store) and its count to its last share,
+so a flit that has started on ``phy_tx_data`` ends with a CRC over its own
+beats. The replay unit marks these slots stale, and a stale slot writes no
+row and is not sequenced, and it leaves as an init flit.
 
 Events
 ------

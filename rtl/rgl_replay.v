@@ -122,6 +122,9 @@ module rgl_replay #(
   reg t3_payload_reg;
 
   reg [1:0] slot_kind_reg;  // kind of the running slot, for later shares
+  reg slot_stale_reg;  // running slot framed before a link reset
+  reg t2_stale_reg;
+  reg t3_stale_reg;
 
   // RECEIVED LINK PAYLOAD
   wire lp_use = rx_lp_valid & rx_good & active & (rx_lp[`RGL_LP_COUNT] != `RGL_COUNT_INIT);
@@ -190,13 +193,13 @@ module rgl_replay #(
 
   // T2 WRITE
   wire t2_write = t2_valid_reg & (t2_kind_reg == KIND_NEW) & pk_share_valid & pk_flit_done &
-      (pk_flit_count != {`RGL_COUNT_W{1'b0}}) & active & ~link_reset;
+      (pk_flit_count != {`RGL_COUNT_W{1'b0}}) & active & ~link_reset & ~t2_stale_reg;
   // A new flit's number and payload flag go to T3 with its link-payload share. At x1 on
   // the small build that is share 14, one before the last, and the count is final there.
   wire t2_lp_share = SMALL ? (pk_share == 4'd14) | (pk_flit_done & (pk_share != 4'd15)) :
       pk_flit_done;
   wire t2_lp_write = t2_valid_reg & (t2_kind_reg == KIND_NEW) & pk_share_valid & t2_lp_share &
-      (pk_flit_count != {`RGL_COUNT_W{1'b0}}) & active & ~link_reset;
+      (pk_flit_count != {`RGL_COUNT_W{1'b0}}) & active & ~link_reset & ~t2_stale_reg;
   wire [SEQ_W-1:0] next_now = next_reg + {{(SEQ_W - 1) {1'b0}}, t2_write};
   wire [SEQ_W-1:0] span_now = next_now - base_reg;
   wire window_open = ~row_valid_reg[next_now[ROW_W-1:0]] & ~span_now[SEQ_W-1];
@@ -208,13 +211,14 @@ module rgl_replay #(
   wire pick_new = active & ~pick_sel & ~pick_gbn & window_open;
   wire [1:0] kind_now = pick_sel ? KIND_SEL : pick_gbn ? KIND_GBN : pick_new ? KIND_NEW : KIND_NOP;
   wire [1:0] slot_kind = tx_slot_start ? kind_now : slot_kind_reg;
+  wire slot_stale = link_reset | (~tx_slot_start & slot_stale_reg);
   wire side_free0 = ~side_valid_reg[0];
   wire side_free1 = ~side_valid_reg[1];
   wire sel_from_side = head_in_side0 | head_in_side1;
   wire sel_copy = pick_sel & ~sel_from_side & (side_free0 | side_free1);
   wire sel_copy_index = ~side_free0;
 
-  assign slot_new = tx_run & (slot_kind == KIND_NEW) & active;
+  assign slot_new = tx_run & (slot_kind == KIND_NEW) & active & ~slot_stale;
   assign row_free = row_free_reg;
 
   // GO-BACK-N POINTER, one step per slot
@@ -323,11 +327,21 @@ module rgl_replay #(
     end
   end
 
-  // A link reset leaves the kind of the running slot alone, so a flit that has
-  // started on phy_tx ends with the source of its earlier beats.
+  // A link reset leaves the kind of the slots in flight alone, so a flit that
+  // has started on phy_tx ends with the source of its earlier beats. They are
+  // marked stale instead, and a stale slot writes no row and is not sequenced.
   always @(posedge clk) begin
-    if (!rst_n) slot_kind_reg <= KIND_NOP;
-    else if (decide) slot_kind_reg <= kind_now;
+    if (!rst_n) begin
+      slot_kind_reg  <= KIND_NOP;
+      slot_stale_reg <= 1'b0;
+      t2_stale_reg   <= 1'b0;
+      t3_stale_reg   <= 1'b0;
+    end else begin
+      if (decide) slot_kind_reg <= kind_now;
+      if (decide || link_reset) slot_stale_reg <= link_reset;
+      t2_stale_reg <= slot_stale;
+      t3_stale_reg <= t2_stale_reg | link_reset;
+    end
   end
 
   always @(posedge clk) begin
@@ -343,8 +357,8 @@ module rgl_replay #(
   end
 
   // T2 REGISTERS
-  // A link reset turns the slots in flight into init flits but keeps them and
-  // their source, so the PHY sees no gap and every flit's CRC covers its beats.
+  // A link reset turns the slots in flight into init flits but keeps them, so
+  // the PHY sees no gap.
   always @(posedge clk) begin
     if (!rst_n) begin
       t2_valid_reg <= 1'b0;
@@ -385,7 +399,7 @@ module rgl_replay #(
 
   assign t2_read = t2_valid_reg & t2_resend & ~t2_side_reg & (SMALL ? t2_read_share : t2_first_reg);
   assign t2_beat_write = t2_valid_reg & (t2_kind_reg == KIND_NEW) & pk_share_valid & pk_beat_done &
-      active & ~link_reset;
+      active & ~link_reset & ~t2_stale_reg;
 
   // T3 REGISTERS
   always @(posedge clk) begin
@@ -403,7 +417,8 @@ module rgl_replay #(
       t3_copy_reg  <= ~link_reset & t2_read & t2_copy_reg;
       t3_side_reg  <= t2_side_reg;
       if (link_reset) t3_payload_reg <= 1'b0;
-      else if (t2_valid_reg && t2_first_reg) t3_payload_reg <= (t2_resend & active) | t2_lp_write;
+      else if (t2_valid_reg && t2_first_reg)
+        t3_payload_reg <= (t2_resend & active & ~t2_stale_reg) | t2_lp_write;
       else if (t2_lp_write) t3_payload_reg <= 1'b1;
       else if (t2_kind_reg == KIND_NEW) t3_payload_reg <= 1'b0;
     end
@@ -522,7 +537,7 @@ module rgl_replay #(
 
   assign out_valid = t3_valid_reg;
   assign out_resend = t3_valid_reg & t3_resend;
-  assign out_payload = t3_valid_reg & (t3_resend | t3_new_payload);
+  assign out_payload = t3_valid_reg & ~t3_stale_reg & (t3_resend | t3_new_payload);
   assign out_seq = t3_seq_reg;
   assign out_share = t3_share_reg;
 

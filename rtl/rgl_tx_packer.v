@@ -415,7 +415,7 @@ module rgl_tx_packer #(
               share_word = share_word | ({WORD_W{word_base_hot[m]}} & window[(p-4*m)*WORD_W+:WORD_W]);
             end
           end
-          if (beat_first || link_reset || !rst_n) begin
+          if (beat_first || !rst_n) begin
             flit_idle[p*WORD_W+:WORD_W] = {WORD_W{1'b0}};
           end else begin
             flit_idle[p*WORD_W+:WORD_W] = flit_reg[p*WORD_W+:WORD_W];

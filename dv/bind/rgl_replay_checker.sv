@@ -111,10 +111,12 @@ module rgl_replay_checker #(
   else $error("new flit %0d out of sequence, %0d expected", out_seq, expect_seq);
 
   // a resend may have been acknowledged after its slot was decided, so it can
-  // be just behind the window, never ahead of it
+  // be just behind the window, never ahead of it; a slot left over from before
+  // a link reset keeps its source but is not sequenced (no payload)
   a_resend_sent :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      out_valid && out_resend |-> SeqW'(next_reg - out_seq - 1'b1) < SeqW'(`RGL_SEQ_HALF))
+      out_valid && out_resend && out_payload |->
+      SeqW'(next_reg - out_seq - 1'b1) < SeqW'(`RGL_SEQ_HALF))
   else $error("resent flit %0d was never sent", out_seq);
 
   // side entries hold unacknowledged flits only

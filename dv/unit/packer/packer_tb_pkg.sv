@@ -294,10 +294,13 @@ package packer_tb_pkg;
         p_beat_done = ((span * (share_idx + 1)) % BEAT_WORDS) == 0;
       end
       if (link_reset) begin
+        // the running slot keeps its words and count, as its first beats may have left
         queue.delete();
         stage.delete();
-        foreach (flit[i]) flit[i] = 32'd0;
-        count = 0;
+        if (run && slot_start) begin
+          foreach (flit[i]) flit[i] = 32'd0;
+          count = 0;
+        end
         closed = 1'b1;
         stream_open = 1'b0;
         stat_resets++;
