@@ -848,6 +848,13 @@ request. The framing is kept across the fall. If beats were lost while
 every flit bad, and the bad-flit limit then asks for retraining, which
 restarts the framing of both ends.
 
+The block leaves active in the first cycle in which ``STATUS`` shows another
+link state. For a fall of ``phy_link_up`` that is the cycle after the first
+cycle in which it is low. A flit that has started on ``phy_tx_data`` by then
+is sent whole, and its CRC and parity cover the bytes of all its beats as
+sent. If its link payload is formed after the exit, it goes out as an init
+flit, and its payload region keeps the words that it started with.
+
 Bad-flit limit. The block counts received flits that are bad (see Reed-Solomon
 FEC), in every link state. A good flit and a fall of ``phy_ready`` clear the
 count. The flit that brings the count to ``BAD_LIMIT`` pulses
@@ -893,7 +900,11 @@ clients see the following.
   still be delivered after that, from the channel, the hold buffer or the
   receive ring, while the receiver is active. Nothing that was accepted before
   the receiver leaves active is delivered after it, because the receiver
-  discards its flits and ring at once.
+  discards its flits and ring at once. The one exception is the beat on
+  ``m_rx`` in the cycle the receiver leaves active. The receive handshake
+  holds it until it is taken, and its packets count as delivered before the
+  exit. No later beat carries a packet of that session, apart from the
+  segment that ends an open packet with abort.
 * Abort. A packet open on ``m_rx`` when the receiver leaves active ends with
   end and abort set. It is the packet after the last one delivered of its
   session, and it is lost. A packet that the sender's client was still
