@@ -1107,7 +1107,11 @@ op         name          meaning                                      fields
   width, longer than the 175-cycle round trip.
   The flit index is the count of flits sent since framing last restarted,
   modulo 1,024, and the flit with that index is the first at the new width.
-  The partner's receiver arms for the index and echoes it. The transmitter
+  The partner's receiver arms for the index and echoes it. It finds the
+  flit with that index by counting the flits it receives from the one that
+  carries the announcement, which is 256/B flits before it. Flits lost in
+  the channel while ``phy_link_up`` was low, before the announcement, thus
+  leave the switch of both ends on the same flit. The transmitter
   switches only if the echo has arrived before the index, and otherwise
   announces a new index. An announcement whose epoch equals that of the last
   change the receiver carried out since framing restarted is ignored. It is

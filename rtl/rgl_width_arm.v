@@ -35,6 +35,11 @@ module rgl_width_arm #(
   `include "rgl_width.vh"
 
   localparam FW = `RGL_FIDX_W;
+  localparam integer BEATS_FULL_I = 16 / LANES;
+  localparam integer LOG_BEATS_FULL = $clog2(BEATS_FULL_I);
+  localparam [FW-1:0] LEAD_CYCLES = 10'd256;
+  // the message of a flit takes effect in R4, three cycles after its index is shown in R1
+  localparam CARRIER_DELAY = 3;
 
   reg armed_reg;
   reg armed_next;
@@ -52,6 +57,27 @@ module rgl_width_arm #(
   reg [`RGL_WIDTH_W-1:0] rx_width_next;
   reg echo_pend_reg;
   reg echo_pend_next;
+  reg [FW-1:0] announced_reg;  // the index as announced, for the echo
+  reg [FW-1:0] announced_next;
+  reg [`RGL_WIDTH_W-1:0] rx_in_force_reg;
+
+  // ARMED INDEX IN RECEIVED FLITS
+  // The receiver arms for the flit that comes the announced lead after the one carrying the
+  // announcement, counted in the flits it has received. Flits lost in the channel while
+  // phy_link_up was low then leave the switch where the sender makes it. The lead at the
+  // width in force is set in R1 of each flit and delayed to the flit's R4.
+  reg [FW-1:0] carrier_arm_reg[0:CARRIER_DELAY-1];
+  wire [FW-1:0] rx_lead = LEAD_CYCLES >> (LOG_BEATS_FULL + {30'd0, rx_in_force_reg});
+  integer di;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (di = 0; di < CARRIER_DELAY; di = di + 1) carrier_arm_reg[di] <= {FW{1'b0}};
+    end else begin
+      carrier_arm_reg[0] <= rx_flit_index + rx_lead;
+      for (di = 1; di < CARRIER_DELAY; di = di + 1) carrier_arm_reg[di] <= carrier_arm_reg[di-1];
+    end
+  end
 
   // LATE REPEATS
   // Announcements of the epoch last carried out are ignored.
@@ -74,6 +100,7 @@ module rgl_width_arm #(
     done_epoch_next = done_epoch_reg;
     rx_width_next = rx_width_reg;
     echo_pend_next = echo_unsent;
+    announced_next = announced_reg;
 
     if (link_lost) begin
       // An echo that never left cannot make the partner switch.
@@ -92,7 +119,8 @@ module rgl_width_arm #(
       rx_width_next = `RGL_WIDTH_FULL;
     end else if (rx_announce_new) begin
       armed_next = 1'b1;
-      arm_index_next = rx_index;
+      arm_index_next = carrier_arm_reg[CARRIER_DELAY-1];
+      announced_next = rx_index;
       arm_code_next = rx_code;
       arm_epoch_next = rx_epoch;
       rx_width_next = rx_code;
@@ -114,6 +142,7 @@ module rgl_width_arm #(
       done_epoch_reg <= 1'b0;
       rx_width_reg <= `RGL_WIDTH_FULL;
       echo_pend_reg <= 1'b0;
+      announced_reg <= {FW{1'b0}};
     end else begin
       armed_reg <= armed_next;
       arm_index_reg <= arm_index_next;
@@ -123,6 +152,7 @@ module rgl_width_arm #(
       done_epoch_reg <= done_epoch_next;
       rx_width_reg <= rx_width_next;
       echo_pend_reg <= echo_pend_next;
+      announced_reg <= announced_next;
     end
   end
 
@@ -132,7 +162,6 @@ module rgl_width_arm #(
   reg rx_moving_reg;
   reg [`RGL_WIDTH_W-1:0] rx_moving_code_reg;
   reg [FW-1:0] rx_moving_index_reg;
-  reg [`RGL_WIDTH_W-1:0] rx_in_force_reg;
   wire rx_moved = rx_moving_reg &
       (rx_flit_index == rx_moving_index_reg - {{(FW - 1) {1'b0}}, 1'b1});
 
@@ -164,6 +193,6 @@ module rgl_width_arm #(
   assign echo_pending_next = echo_pend_next;
   assign echo_code_next = arm_code_next;
   assign echo_epoch_next = arm_epoch_next;
-  assign echo_index_next = arm_index_next;
+  assign echo_index_next = announced_next;
 
 endmodule
