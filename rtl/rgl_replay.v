@@ -432,7 +432,9 @@ module rgl_replay #(
     else if (t2_valid_reg && t2_first_reg) t3_seq_reg <= t2_seq_reg;
   end
 
-  wire t3_resend = t3_kind_reg == KIND_SEL || t3_kind_reg == KIND_GBN;
+  // A stale resend still takes its words from the rows or the side store, but is not sequenced.
+  wire t3_resend_source = t3_kind_reg == KIND_SEL || t3_kind_reg == KIND_GBN;
+  wire t3_resend = t3_resend_source & ~t3_stale_reg;
 
   generate
     if (!SMALL) begin : g_flit_rows
@@ -536,8 +538,8 @@ module rgl_replay #(
   wire t3_new_payload = t3_kind_reg == KIND_NEW & t3_payload_reg;
 
   assign out_valid = t3_valid_reg;
-  assign out_resend = t3_valid_reg & t3_resend;
-  assign out_payload = t3_valid_reg & ~t3_stale_reg & (t3_resend | t3_new_payload);
+  assign out_resend = t3_valid_reg & t3_resend_source;
+  assign out_payload = t3_valid_reg & (t3_resend | t3_new_payload);
   assign out_seq = t3_seq_reg;
   assign out_share = t3_share_reg;
 
