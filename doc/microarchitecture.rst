@@ -356,8 +356,8 @@ keeps it discarded until the link is active again. The slots already framed
 are the exception. Each keeps the source of its words (the packer's flit
 register, a replay row or the side store) and its count to its last share,
 so a flit that has started on ``phy_tx_data`` ends with a CRC over its own
-beats. The replay unit marks these slots stale, and a stale slot writes no
-row and is not sequenced, and it leaves as an init flit.
+beats. The replay unit marks these slots stale. A stale slot writes no row,
+is not sequenced and leaves as an init flit.
 
 Events
 ------
