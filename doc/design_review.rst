@@ -5,9 +5,10 @@ We had the plan reviewed twice before design work, each time by reviewers who
 had only the requirements and the plan. They worked concrete cases through it
 and reported only faults they could show. The first review found twelve
 faults (F1 to F12) and the second six more (S1 to S6). Every fix below is part
-of the design. Two later changes of the architecture, the small build's beat
-datapath and the large build's registered ring read path, were reviewed the
-same way before their RTL (sections below).
+of the design. Three later changes of the architecture, the small build's beat
+datapath, the large build's registered ring read path and the ring's take
+past its window, were reviewed the same way before their RTL (sections
+below).
 
 .. list-table::
    :header-rows: 1
@@ -356,11 +357,10 @@ way.
        take covers one flit, the ring never empties, and every later flit
        leaves in R9 instead of R6.
      - serious
-     - Not built. The fix chosen is a take that may cover words beyond the
-       window (the two write stages and the arrival of the same cycle, in age
-       order, up to one beat), so the lag is won back and the bypass
-       returns; the specification's latency rule is unchanged. The read path
-       before this one locks in the same way. Listed as a known issue.
+     - A take that may cover words beyond the window (the two write stages
+       and the arrival of the same cycle, in age order, up to one beat), so
+       the lag is won back and the bypass returns; the specification's
+       latency rule is unchanged. Built and reviewed in the section below.
      - formatter unit test (its drain phase measures the lock-in),
        rx_rate_after_stall
    * - G2
@@ -381,3 +381,83 @@ way.
      - moderate
      - The rule counts every word in either write stage.
      - ring_drain_arrival, formatter unit test
+
+Review of the ring's take past its window
+-----------------------------------------
+
+The read side gained a three-line window that reads a line ahead, and a
+merged source that lets a take cover the write stages and the arrival of
+the same cycle (rows G1 above and the ring's drain rate). Its description
+was reviewed before its RTL in the same way. Every finding was accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 9 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - H1
+     - 8-word packets at the end of a drain: a take that covers the chunk
+       and part of W2 is said to leave the next thermometer empty, so the
+       next chunk is not complete, *M* is empty, and the bypass never
+       returns.
+     - serious
+     - The column of the count keeps the W2 words placed at the same edge
+       (fill - *K*, up to the window), as it does for any newly placed word.
+       The sentence is gone.
+     - formatter unit test (drain phase counts flits delivered on arrival),
+       rx_rate_after_stall; ring checker (present within the fill)
+   * - H2
+     - Without a take and with ``t1`` not zero, ``rp`` moves on but the
+       window and read offset stay, so taken words are offered again and
+       others are lost.
+     - serious
+     - A cycle without a take picks the column of ``w1c_kept[t1]``, which
+       moves the offset and the window too.
+     - ring checker (read pointer moves by the picked count), formatter
+       unit test, credits_stalled_consumer
+   * - H3
+     - The text said s is zero when ``t1`` is not zero; it is -``w2_n``.
+     - minor
+     - Text corrected.
+     - none needed
+   * - H4
+     - The first take of a drain from the middle of a line finds its next
+       line unread and is short.
+     - minor
+     - Stated; one short take per drain.
+     - formatter unit test (deep drain)
+   * - H5
+     - The count, ``t1`` and a W1 copy without a write were not gated: a
+       literal ``t1`` load with no arrival is not zero, and an old ``L1``
+       after a link reset clears the empty flag.
+     - moderate
+     - Every later part needs a complete chunk, ``t1`` loads only for a
+       written arrival, and a copy without a write reads as ``L1`` = 0.
+     - formatter unit test (link resets in mid-traffic)
+   * - H6
+     - Reads of lines past the write pointer, candidate priority, one read a
+       cycle, and the offset of the W1 copy were not stated.
+     - moderate
+     - Only lines already written to a bank are read, one a cycle; staging
+       wins over a returning read, which wins over the window; raw entry
+       *j* of the copy is at o1 + *j*.
+     - formatter unit test, ring checker (staging conflict)
+   * - H7
+     - The depth of the new paths into the count and into the scan was not
+       given.
+     - moderate
+     - Stated: offsets formed in the cycle from registers, about ten gate
+       levels before the scan for the later parts.
+     - synthesis (``make synth``), receive unpacker slack
+   * - H8
+     - Link reset, the old register table and the small build's figures
+       were incomplete.
+     - minor
+     - The reset clears the pending read and staging lines; the table is
+       updated; the small build's *N*, lines and win-back are given.
+     - small-ring_drain_arrival, formatter unit test at four lanes
+

@@ -224,7 +224,8 @@ takes words from one of three sources, in this order:
 
 1. the hold register, which keeps the words of the last flit or chunk that did
    not fit in its beat;
-2. the ring, whenever it holds a word;
+2. the ring, whenever it is not empty, through its merged source, which can
+   also hold the arriving flit's first words (below);
 3. the arriving flit (the bypass).
 
 On the small build the arrival is a 16-word beat and not a flit (see
@@ -247,8 +248,9 @@ Ring write. A flit that does not take the bypass is written to the ring in R5
 rest toward word 0 (W2) and places them in one of two staging lines at the
 write pointer. A complete line is written to one of two banks by the parity of
 its line number. The kept words are registered in W1 (R6) with their drop
-counts and in W2 (R7) compacted, and they can be in the window from R8. The
-ring stores at most the words that the credits allow, so no write is ever
+counts and in W2 (R7) compacted, and they can be in the window from R8.
+Words in W1, W2 and the arrival itself can be taken earlier through the
+merged source (below). The ring stores at most the words that the credits allow, so no write is ever
 refused.
 
 A line is written to its bank in the cycle in which it completes, unless the
@@ -258,32 +260,68 @@ banks, so a waiting line is always written in the next cycle. Its staging line
 is then loaded again at the same clock edge, which is the earliest a
 placement can need it.
 
-Read window. The read side keeps the two lines from the read pointer's line in
-window registers. Each cycle the next window is picked from four candidate
+Stream places. Every word written to the ring has a place in one stream, in
+age order. At the start of a cycle it is placed (in a staging line or a bank,
+stream index below ``wp``), in W2 (``w2_n`` compacted words from ``wp``), in
+W1 (the previous cycle's arrival), or it is the arrival of this cycle. The
+compaction unit shows W1 only as its word count, so the ring keeps its own
+copy of every write in W1 (``w1c_*``): the words and tags, the slot and
+round-up flags, a keep bit per entry, the number of kept words before each
+raw entry (``w1c_kept[j]``, a prefix count formed in R5) and the raw length
+``L1``, one past the last kept entry. A copy that holds no write reads as
+``L1`` = 0 and ``w1c_kept`` = 0. The arrival's raw length ``LA`` is formed
+the same way in R5.
+
+``rp_reg`` counts the words taken, in stream order, except that the words of
+an arrival that a take covers are counted one cycle later. ``t1_reg`` holds
+how many raw entries of the W1 copy were taken while they were the arrival
+and are not yet counted. ``fill = wp + w2_n - rp`` counts the placed and W2
+words not taken. It is never negative, because ``rp`` never counts a word
+before it reaches W1. ``s = fill - w2_n = wp - rp`` is the number of placed
+words not taken, and it is negative when the first -s words of W2 were taken.
+When ``t1`` is not zero everything older was taken, so ``fill`` is zero and
+s = -``w2_n``.
+
+Read window. The read side keeps the three lines from the read pointer's line
+in window registers. Each cycle the next window is picked from four candidate
 lines (the read line to three lines on), each taken from a staging line, from
-a bank read that returns this cycle, or from the window itself. A line that is
-in neither staging line nor the window is read from its bank, and the read
-returns in the next cycle.
-The ring offers the formatter a chunk: the stored words from the read pointer
-that lie in the window, at most one beat's slots (64 words on the large
-build, 16 on the small build). Because the read offset is below 64, the
-window always covers a whole chunk once both lines are in.
+a bank read that returns this cycle, or from the window itself, in that order
+of priority. The window and the read offset move on by the take's count (or
+by the count of a cycle without a take, below), which is at most one beat, so
+the window moves on by at most one line a cycle.
+
+One line is read a cycle at most: the lowest window line that is in neither a
+staging line nor the window, that lies below the first line not yet written
+to its bank (so never a line at or past the write pointer's line, which holds
+words of the previous lap), and whose read is not pending. Because the window
+reaches two lines past the read line, the line that the next chunk needs is
+normally there when a take moves the window on. The exception is the first
+take of a drain from the middle of a line, when the window moves on to a line
+that was not read yet, and the take after it is short. From then on a backlog
+in the banks drains at 64 entries a cycle on the large build, which is 57
+body words of 8-word packets (59-word flits bring 52.4) and 58 of 10-word
+packets (53.5). Lines enter the window in order and each is read once, so
+reads in consecutive cycles are for neighbouring lines, and a waiting line is
+written in the next cycle as above.
 
 =====================  =======================================================
 register               holds
 =====================  =======================================================
 ``rp_reg``             read pointer, line and offset, with spare high bits
-``win_data_reg``       the two window lines, words and tags
+``win_data_reg``       the three window lines, words and tags
 ``win_ok_reg``         each window line holds the ring's current words
 ``rd_pend_reg``        a bank read returns this cycle, for ``rd_line_reg``
-``fill_reg``           words written up to W2 less words read, so no pointer
-                       subtract precedes the take
-``stored_reg``         stored words, saturated at 255
-``empty_reg``          no word is stored or in W1 or W2
+``fill_reg``           placed and W2 words not taken, so no pointer subtract
+                       precedes the take
+``empty_reg``          nothing is left to take (below)
 ``present_reg``        chunk thermometer, one bit per entry from the read
                        pointer
 ``src_flag_reg``       slot and round-up flags of the chunk entries, aligned at
                        the read offset
+``w1c_*``              the ring's copy of the write in W1, with ``w1c_kept``
+                       and ``L1``
+``t1_reg``             raw entries of the W1 copy taken as an arrival, not yet
+                       counted in ``rp_reg``
 ``hold_*_reg``         rest of a flit, beat or chunk: words, tags, flags and
                        a skip bit per entry (taken, padding or past the chunk)
 ``pend_*_reg``         a prefix taken as a beat's last word, whose start
@@ -291,59 +329,124 @@ register               holds
 ``m_rx_*``             the beat on ``m_rx``; ``m_open_reg`` a packet is open
 =====================  =======================================================
 
+The chunk. The chunk is the placed words from the read pointer that lie in the
+window's first two lines, at most one beat's slots (*N* = 64 entries on the
+large build, 16 on the small build), as the thermometer ``present_reg`` with
+count *c*. Because the read offset is below 64, two lines always cover a whole
+chunk once both are in. The chunk is complete when it holds every placed word
+not taken, that is *c* = max(s, 0). A chunk that is not complete has a line
+missing or reaches *N*, so then s > *c*.
+
+Merged source. The ring offers the formatter a source *M* of *N* entries.
+Entries 0 to *c* - 1 are the chunk. If the chunk is complete, the later
+places follow in age order, each shifted to its offset, and entries at or
+past *N* are cut:
+
+=========  ==========================  ======================================
+part       entries in *M*              position of an entry
+=========  ==========================  ======================================
+chunk      placed words from ``rp``    word *i* at *i*
+W2         words from max(0, -s)       word *i* at s + *i*
+W1 copy    raw entries from ``t1``     raw entry *j* at o1 + *j*,
+                                       o1 = ``fill`` - ``t1``
+arrival    raw entries from 0, if      raw entry *k* at oA + *k*,
+           the arrival is written      oA = o1 + ``L1``
+=========  ==========================  ======================================
+
+The parts are contiguous, so *M* holds an entry at every position below
+oA plus the arrival's raw entries. The W1 copy and the arrival keep their
+skipped entries (padding, words past the count), which are present in *M*
+but hold no word, and the formatter's scan passes over them as it does on
+the bypass. If the chunk is not complete, *M* is the chunk alone and no later
+part is reached. The slot and round-up flags of W2 words come from their tags
+and prefix lengths, those of the W1 copy and the arrival from the parse's
+flags. Each part passes a log shifter whose amount is formed in the cycle
+from registers (one 8-bit add or subtract), so the entries of the later
+parts reach the formatter's scan about ten gate levels after those of the
+chunk, whose flags come pre-aligned from ``src_flag_reg``.
+
 The take. In a cycle in which the ring is the source (hold register empty,
 ring not empty) and the output register can load, the formatter takes the
-whole chunk. It lays the chunk out like a flit, loads the leading run of
-entries that fits into the output register and keeps the rest in the hold register. The
-ring's take is therefore one bit, formed from registers and ``m_rx_ready``.
-The ring forms both next states from its registers, one for staying (new
-words may still enter the window) and one for moving on by the chunk's
-word count. That count is one-hot from the edge of ``present_reg``. The take
-then picks one of the two. The formatter's slot scan ends in the hold and
-output registers and never in the ring, so the ring's loop holds a two-way
-select and no scan.
+whole of *M*. It lays *M* out like a flit, loads the leading run that fits
+into the output register and keeps the rest in the hold register. The take
+counts *K* words, formed from registers:
 
-A chunk fits in one beat when it holds no round-up, because prefixes take no
-slot. Packets of 8 body words or more have no round-up, so a backlog in the
-banks drains at up to 64 words a cycle on the large build while at most 59
-arrive. Shorter packets can leave a rest in the hold register, which takes a
-beat of its own before the next chunk. The ring absorbs the difference
-within the credits.
+* the chunk, *c*;
+* if the chunk is complete, the W2 words in *M*, min(*N*, ``fill``) - *c*;
+* if the chunk is complete and ``fill`` < *N*, ``w1c_kept[cut1]`` with
+  cut1 = min(``L1``, *N* - o1), the kept words of the W1 copy below the cut,
+  which also counts the ``t1`` entries taken in the cycle before; otherwise
+  ``w1c_kept[t1]``.
 
-The ring does not win back the three cycles of its write path. A word is
-taken at the earliest three cycles after its R5, so while every arriving flit
-carries words, a take covers at most the words of one flit and W1 always
-holds the next. The empty flag is then never set, and every later flit leaves
-three cycles after its R6 until three flits in a row bring no word. One cycle
-of ``m_rx_ready`` low under saturating traffic, or one flit of short packets
-with a rest, starts this state. It is listed as a known issue.
+*K* is at most *N*, because ``t1`` is not zero only when the W1 copy is the
+oldest part, and the copy holds at most one flit or beat. In a cycle without
+a take the count is ``w1c_kept[t1]``, so words taken as an arrival are
+counted whether or not the ring is the source in the next cycle.
+
+The ring forms every next-state field (window advance, read offset, fill,
+next thermometer and pre-aligned flags) for each count from 0 to *N* from
+registers, and picks one column, one-hot, by the count of the take or by the
+count of a cycle without one. The column of a count keeps its meaning when
+the count passes the placed words: its thermometer holds the fill - *K* W2
+words placed at this edge, up to the window, and it is empty when *K* covers
+the whole fill. Without a take and with ``t1`` not zero, the column has an
+empty thermometer and only moves the offset, and the window by at most a line.
+
+The arrival's part is not counted in *K*. When the take happens, the chunk is
+complete and the arrival is written, ``t1_reg`` is loaded with the arrival's
+raw entries in *M*, min(*W*, *N* - oA) if oA < *N* (*W* the raw entries of an
+arrival, 59 or 16), and otherwise with 0. The arrival is written to the ring
+whole, as before, so its words, taken or not, go on through W1, W2 and the
+staging lines. The taken ones are placed at most *W* words behind ``rp``,
+into lines that the read side has passed, and are never offered again.
+
+Winning back the lag. With full 59-word flits of 8-word packets arriving
+every cycle after a stall, each take covers 64 entries while 59 arrive, so
+the words not taken shrink by about 5 entries a cycle. Once they fit in *M*
+with room to spare, the take reaches into the arrival, ``t1`` grows by 5
+entries a cycle, and the take that covers the whole arrival sets the empty
+flag. The next arrival takes the bypass and leaves in R6. On the small build
+the arrivals are 16-word beats, so the win-back is 5 entries a flit, and the
+flag can be set only on the take of a flit's beat 3, whose 11 payload words
+leave room in the chunk. No rule of the receive latency changes: a flit whose
+first words leave in the take of its own R5 shares that beat with earlier
+words, which are then not taken before R6.
 
 Backpressure. The output register can load when it is empty or
 ``m_rx_ready`` is high, no abort beat is pending and the link is active.
 Otherwise nothing is taken: the output register keeps its beat, the hold
-register and the ring keep their words, an arrival that finds both empty is
-kept whole in the hold register, and any other arrival is written to the
-ring. The window goes on filling, and the chunk grows up to its limit.
+register keeps its words, an arrival that finds the hold register and the
+ring empty is kept whole in the hold register, and any other arrival is
+written to the ring. The window goes on filling, and the chunk grows up to
+its limit.
 
-Ring empty. The empty flag is set for the next cycle when a take covers every
-stored word (the words in W2 included, as ``fill_reg`` counts them), no word
-is in W1, and the arrival of the same cycle keeps no word. An arrival in the cycle of that take is therefore written to the ring
-and leaves with the next chunk. The first arrival after the flag is set takes
-the bypass. A ring that is not empty but offers no word (its words are still
-in W1 or W2, or a line is being read) stays the source, so the beat is empty
-and arrivals still go to the ring.
+Ring empty. The empty flag is set for the next cycle when nothing is left to
+take:
 
-Ring full. The ring holds at most the sum of the credit pools. The bound
+* with a take, when the chunk is complete, ``fill`` <= *N*, oA <= *N* (the
+  W1 copy fits) and the arrival is not written or oA + ``LA`` <= *N*;
+* without a take, when ``fill`` is zero, the W1 copy holds no kept entry at
+  or past ``t1`` (``L1`` <= ``t1``), and the arrival is not written or has
+  no kept word.
+
+While the flag is set the taken words of the last arrivals may still be in
+W1, W2 or a staging line, but they are counted in ``rp`` by then, so the
+checker's level (placed words not taken, max(s, 0)) is zero. The first
+arrival after the flag is set takes the bypass.
+
+Ring full. The ring holds at most the sum of the credit pools. Words taken
+before they are placed only overwrite words that were taken. The bound
 checker asserts that the fill never exceeds the ring and that a staging line
 waiting for its bank is never needed for a new line. The pointers carry two
 spare high bits, so a full ring and an empty one differ.
 
-Link reset. On ``fc_link_reset`` the ring clears its pointers, fill, window
-and chunk and sets the empty flag, words in W1 and W2 are dropped, and the
-formatter clears the hold register and the pending start. A packet that was
-open on ``m_rx`` ends with an abort beat as soon as the output register is
-free. Nothing is taken and no arrival is delivered until the link is active
-again.
+Link reset. On ``fc_link_reset`` the ring clears its pointers, fill, the
+three window lines, the thermometer, the pending bank read, the staging lines
+(a line waiting for its bank is dropped), the W1 copy and ``t1``, and sets
+the empty flag. Words in W1 and W2 are dropped, and the formatter clears the
+hold register and the pending start. A packet that was open on ``m_rx`` ends
+with an abort beat as soon as the output register is free. Nothing is taken
+and no arrival is delivered until the link is active again.
 
 Link state
 ----------
@@ -550,9 +653,11 @@ Receive beats
 * The ring takes 16-word beats instead of 59-word flits
   (``rgl_rx_beat_compact`` drops the skipped words), and the formatter's
   ring source and hold register hold 16 entries. The read side and the
-  formatter are those of the large build with two segments, so the ring
-  offers a chunk of at most 16 words and the formatter takes it whole, as in
-  "Receive ring and formatter". A beat bypasses the ring when the
+  formatter are those of the large build with two segments and the same
+  64-word lines and three-line window, so the ring offers a merged source of
+  16 entries (*N* = 16, and an arrival or W1 copy of 16 raw entries) and the
+  formatter takes it whole, as in "Receive ring and formatter". A beat
+  bypasses the ring when the
   formatter's hold register and the ring are empty, as a flit does on the
   large build, so a flit of packets of 8 body words or more takes four
   cycles on ``m_rx`` and every beat meets R6 + b.
