@@ -28,6 +28,8 @@ rtl/rgl_rx_beat_parse.v
 rtl/rgl_rx_compact.v
 rtl/rgl_rx_beat_compact.v
 rtl/rgl_rx_ring_take.v
+rtl/rgl_rx_ring_shift.v
+rtl/rgl_rx_ring_merge.v
 rtl/rgl_rx_ring.v
 rtl/rgl_rx_credit.v
 rtl/rgl_rx_slot_scan.v

@@ -21,11 +21,12 @@ module rgl_rx_format #(
     // ring window
     input  wire                               ring_empty,
     input  wire [                   NSRC-1:0] src_present,
+    input  wire [                   NSRC-1:0] src_live,
     input  wire [                NSRC*32-1:0] src_words,
     input  wire [                 NSRC*2-1:0] src_tag,
     input  wire [                   NSRC-1:0] src_add,
     input  wire [                   NSRC-1:0] src_round,
-    output wire                               take,            // the whole chunk
+    output wire                               take,            // the whole merged source
     output wire                               wr_valid,
     // client
     output wire                               m_rx_valid,
@@ -84,7 +85,7 @@ module rgl_rx_format #(
 
   always @* begin
     for (i = 0; i < NSRC; i = i + 1) begin
-      ring_live[i] = from_ring && src_present[i];
+      ring_live[i] = from_ring && src_live[i];
       hold_live[i] = hold_valid_reg && !hold_skip_reg[i];
       if (i < WORDS) begin
         byp_live[i] = bypass && byp_valid && !byp_skip[i%WORDS];
@@ -97,7 +98,7 @@ module rgl_rx_format #(
             (ring_live[i] && src_add[i]);
         scan_round[i] = (hold_live[i] && hold_round_reg[i]) ||
             (byp_live[i] && byp_round[i%WORDS]) || (ring_live[i] && src_round[i]);
-        ent_present[i] = hold_valid_reg || (bypass && byp_valid) || ring_live[i];
+        ent_present[i] = hold_valid_reg || (bypass && byp_valid) || (from_ring && src_present[i]);
       end else begin
         byp_live[i] = 1'b0;
         ent_word[32*i+:32] = ({32{hold_live[i]}} & hold_words_reg[32*i+:32]) |
@@ -105,7 +106,7 @@ module rgl_rx_format #(
         ent_tag = ({2{hold_live[i]}} & hold_tag_reg[2*i+:2]) | ({2{ring_live[i]}} & src_tag[2*i+:2]);
         scan_add[i] = (hold_live[i] && hold_add_reg[i]) || (ring_live[i] && src_add[i]);
         scan_round[i] = (hold_live[i] && hold_round_reg[i]) || (ring_live[i] && src_round[i]);
-        ent_present[i] = hold_valid_reg || ring_live[i];
+        ent_present[i] = hold_valid_reg || (from_ring && src_present[i]);
       end
       ent_live[i] = hold_live[i] || byp_live[i] || ring_live[i];
       ent_skip[i] = !ent_live[i];
@@ -215,7 +216,7 @@ module rgl_rx_format #(
     end
   end
 
-  // RING TAKE, the whole chunk whenever the ring is the source and a beat can load
+  // RING TAKE, the whole merged source whenever the ring is the source and a beat can load
   assign take = from_ring && can_load;
   assign wr_valid = byp_valid && !bypass && link_active && !link_reset;
 

@@ -1,4 +1,4 @@
-// Receive ring: compaction, staging lines, two line-parity banks and read window.
+// Receive ring: compaction, staging lines, two line-parity banks, read window and merged source.
 
 `include "rgl_defs.vh"
 
@@ -15,14 +15,17 @@ module rgl_rx_ring #(
     input  wire [WORDS*32-1:0] wr_words,
     input  wire [   WORDS-1:0] wr_skip,
     input  wire [ 2*WORDS-1:0] wr_tag,
+    input  wire [   WORDS-1:0] wr_add,
+    input  wire [   WORDS-1:0] wr_round,
     // formatter source
     output wire                empty,
-    output reg  [    NSRC-1:0] src_present,
+    output wire [    NSRC-1:0] src_present,    // entry of the merged source
+    output wire [    NSRC-1:0] src_live,       // and it holds a word
     output wire [ NSRC*32-1:0] src_words,
     output wire [  NSRC*2-1:0] src_tag,
     output wire [    NSRC-1:0] src_add,        // takes a client slot if present
     output wire [    NSRC-1:0] src_round,      // rounds up to a segment
-    input  wire                take,           // the whole chunk
+    input  wire                take,           // the whole merged source
     // checker view
     output wire [        17:0] level,
     output wire                stage_conflict
@@ -45,7 +48,10 @@ module rgl_rx_ring #(
   integer                b;
 
   // W0 TO W2 COMPACTION
+  // the ring keeps its own copy of W1 (rgl_rx_ring_merge)
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                   w1_valid_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [         6:0] w1_n;
   wire                   w2_valid_reg;
   wire    [         6:0] w2_n;
@@ -103,25 +109,41 @@ module rgl_rx_ring #(
   wire [PTR_W-10:0] fill_high_less = fill_next[PTR_W-1:9] - 1'b1;
   wire [PTR_W-10:0] fill_high_more = fill_next[PTR_W-1:9] + 1'b1;
 
-  assign level = {{(18 - PTR_W) {1'b0}}, fill_reg - {{(PTR_W - 7) {1'b0}}, w2_n}};
+  // placed words not taken; W2 words taken early make the difference negative
+  wire [ PTR_W-1:0] placed_left = fill_reg - {{(PTR_W - 7) {1'b0}}, w2_n};
+  assign level = (fill_reg < {{(PTR_W - 7) {1'b0}}, w2_n}) ? 18'd0 :
+      {{(18 - PTR_W) {1'b0}}, placed_left};
 
-  // next state for a take of the chunk or none, the chunk count one-hot
+  // next state for the count of words taken, one-hot
   reg     [     3:0] cand_ok;  // lines rp_line to rp_line + 3 can enter the window
+  // a count of one beat at most moves the window one line, so the high bit is never set
+  /* verilator lint_off UNUSEDSIGNAL */
   wire    [     1:0] advance;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [     5:0] off_next;
-  wire               empty_hit;
   wire    [NSRC-1:0] present_next;
   wire    [     8:0] fill_low_next;
   wire               fill_less;
   wire               fill_more;
   integer            c;
-  reg     [  NSRC:0] count_hot;
+  reg     [  NSRC:0] chunk_hot;
+  wire    [  NSRC:0] take_hot;
+  wire    [  NSRC:0] stay_hot;
+  wire    [  NSRC:0] count_hot = take ? take_hot : stay_hot;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [     6:0] take_count;
+  wire    [     6:0] stay_count;
+  wire    [     6:0] carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire               empty_take;
+  wire               empty_stay;
   // the chunk is a run from entry 0, so its count is where the run ends
   reg     [NSRC-1:0] present_reg;
 
   always @* begin
     for (c = 0; c <= NSRC; c = c + 1) begin
-      count_hot[c] = (c == 0 || present_reg[(c+NSRC-1)%NSRC]) && (c == NSRC || !present_reg[c%NSRC]);
+      chunk_hot[c] = (c == 0 || present_reg[(c+NSRC-1)%NSRC]) && (c == NSRC || !present_reg[c%NSRC]);
     end
   end
 
@@ -135,18 +157,15 @@ module rgl_rx_ring #(
       .w1_n         (w1_n),
       .cand_ok      (cand_ok),
       .count_hot    (count_hot),
-      .take         (take),
       .advance      (advance),
       .off_next     (off_next),
       .fill_low_next(fill_low_next),
       .fill_less    (fill_less),
       .fill_more    (fill_more),
-      .empty_hit    (empty_hit),
       .present_next (present_next)
   );
 
-  wire empty_next = empty_hit && !fill_high && !(wr_valid && (wr_skip != {WORDS{1'b1}})) &&
-      !(w1_valid_reg && (w1_n != 7'd0));
+  wire empty_next = take ? empty_take : empty_stay;
 
   // words of the next chunk, as a registered thermometer
   always @(posedge clk) begin
@@ -163,11 +182,11 @@ module rgl_rx_ring #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      empty_reg  <= 1'b1;
+      empty_reg <= 1'b1;
     end else if (link_reset) begin
-      empty_reg  <= 1'b1;
+      empty_reg <= 1'b1;
     end else begin
-      empty_reg  <= empty_next;
+      empty_reg <= empty_next;
     end
   end
 
@@ -318,9 +337,9 @@ module rgl_rx_ring #(
     end
   end
 
-  // READ WINDOW, lines rp_line and rp_line + 1
-  reg [      LINE_W-1:0] win_data_reg[0:1];
-  reg [2*LINE_WORDS-1:0] win_flag_reg[0:1];  // per word: rounds, takes a slot
+  // READ WINDOW, lines rp_line to rp_line + 2; the chunk lies in the first two
+  reg [      LINE_W-1:0] win_data_reg[0:2];
+  reg [2*LINE_WORDS-1:0] win_flag_reg[0:2];  // per word: rounds, takes a slot
 
   function [2*LINE_WORDS-1:0] line_flags;
     input [LINE_W-1:0] line;
@@ -335,7 +354,7 @@ module rgl_rx_ring #(
       end
     end
   endfunction
-  reg  [       1:0] win_ok_reg;
+  reg  [       2:0] win_ok_reg;
   reg               rd_pend_reg;
   reg  [  LN_W-1:0] rd_line_reg;
   wire [LINE_W-1:0] bank_rdata0;
@@ -344,20 +363,22 @@ module rgl_rx_ring #(
 
   reg               rd_en;
   reg  [  LN_W-1:0] rd_line;
-  reg  [  LN_W-1:0] diff_a;
-  reg  [  LN_W-1:0] diff_b;
-  reg               need_a;
-  reg               need_b;
+  reg  [  LN_W-1:0] need_line;
+  reg  [  LN_W-1:0] diff;
+  reg  [       2:0] need;
 
+  // One read a cycle, of the lowest window line that is missing and already
+  // written to its bank. Lines at or past the write pointer's line hold words
+  // of the previous lap and are never read.
   always @* begin
-    diff_a = cl_reg - rp_line;
-    diff_b = cl_reg - rp_line - 1'b1;
-    need_a = !win_ok_reg[0] && !(rd_pend_reg && rd_line_reg == rp_line) &&
-        (diff_a != {LN_W{1'b0}}) && !diff_a[LN_W-1];
-    need_b = !win_ok_reg[1] && !(rd_pend_reg && rd_line_reg == rp_line + 1'b1) &&
-        (diff_b != {LN_W{1'b0}}) && !diff_b[LN_W-1];
-    rd_en = need_a || need_b;
-    rd_line = need_a ? rp_line : rp_line + 1'b1;
+    for (c = 0; c < 3; c = c + 1) begin
+      need_line = rp_line + c[LN_W-1:0];
+      diff = cl_reg - need_line;
+      need[c] = !win_ok_reg[c] && !(rd_pend_reg && rd_line_reg == need_line) &&
+          (diff != {LN_W{1'b0}}) && !diff[LN_W-1];
+    end
+    rd_en = |need;
+    rd_line = need[0] ? rp_line : (need[1] ? rp_line + 1'b1 : rp_line + {{(LN_W - 2) {1'b0}}, 2'd2});
     rd_bank = 2'b00;
     if (rd_en) begin
       rd_bank[rd_line[0]] = 1'b1;
@@ -378,37 +399,76 @@ module rgl_rx_ring #(
       end
     end
   end
-  always @* begin
-    src_present = present_reg;
-  end
-
-  // the formatter's scan flags come pre-aligned from a register, see WINDOW UPDATE
-  reg [NSRC*2-1:0] src_flag_reg;
+  // the chunk's scan flags come pre-aligned from a register, see WINDOW UPDATE
+  reg  [NSRC*2-1:0] src_flag_reg;
+  wire [NSRC*32-1:0] chunk_words;
+  wire [ NSRC*2-1:0] chunk_tag;
+  wire [   NSRC-1:0] chunk_add;
+  wire [   NSRC-1:0] chunk_round;
 
   genvar g;
   generate
     for (g = 0; g < NSRC; g = g + 1) begin : g_src
-      assign src_words[32*g+:32] = win_all[EW*g+:32];
-      assign src_tag[2*g+:2] = win_all[EW*g+32+:2];
-      assign src_add[g] = src_flag_reg[2*g];
-      assign src_round[g] = src_flag_reg[2*g+1];
+      assign chunk_words[32*g+:32] = win_all[EW*g+:32];
+      assign chunk_tag[2*g+:2] = win_all[EW*g+32+:2];
+      assign chunk_add[g] = src_flag_reg[2*g];
+      assign chunk_round[g] = src_flag_reg[2*g+1];
     end
   endgenerate
 
+  // MERGED SOURCE, the chunk then W2, W1 and the arrival, with the counts
+  rgl_rx_ring_merge #(
+      .NSRC (NSRC),
+      .WORDS(WORDS),
+      .PTR_W(PTR_W)
+  ) u_merge (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_reset   (link_reset),
+      .wr_valid     (wr_valid),
+      .wr_words     (wr_words),
+      .wr_skip      (wr_skip),
+      .wr_tag       (wr_tag),
+      .wr_add       (wr_add),
+      .wr_round     (wr_round),
+      .take         (take),
+      .fill         (fill_reg),
+      .w2_n         (w2_n),
+      .w2_data      (w2_data_reg),
+      .chunk_hot    (chunk_hot),
+      .chunk_present(present_reg),
+      .chunk_words  (chunk_words),
+      .chunk_tag    (chunk_tag),
+      .chunk_add    (chunk_add),
+      .chunk_round  (chunk_round),
+      .m_present    (src_present),
+      .m_live       (src_live),
+      .m_words      (src_words),
+      .m_tag        (src_tag),
+      .m_add        (src_add),
+      .m_round      (src_round),
+      .take_hot     (take_hot),
+      .stay_hot     (stay_hot),
+      .take_count   (take_count),
+      .stay_count   (stay_count),
+      .empty_take   (empty_take),
+      .empty_stay   (empty_stay),
+      .carry        (carry)
+  );
+
   // WINDOW UPDATE
-  // The window moves on by 0, 1 or 2 lines. Lines rp_line to rp_line + 3 are
-  // chosen from registered state, so take only picks among them.
+  // The window moves on by 0 or 1 line. Lines rp_line to rp_line + 3 are
+  // chosen from registered state, so the count only picks among them.
   // the line increments are formed ahead of the take
   wire [LN_W-1:0] rp_line_one = rp_line + 1'b1;
-  wire [LN_W-1:0] rp_line_two = rp_line + {{(LN_W - 2) {1'b0}}, 2'd2};
-  wire [LN_W-1:0] rp_line_next = advance[1] ? rp_line_two : (advance[0] ? rp_line_one : rp_line);
+  wire [LN_W-1:0] rp_line_next = advance[0] ? rp_line_one : rp_line;
   wire [PTR_W-1:0] rp_next = {rp_line_next, off_next};
   reg [LN_W-1:0] slot_line;
   reg [LINE_W-1:0] cand_data[0:3];
   reg [2*LINE_WORDS-1:0] cand_flag[0:3];
-  reg [LINE_W-1:0] win_data_next[0:1];
-  reg [2*LINE_WORDS-1:0] win_flag_next[0:1];
-  reg [1:0] win_ok_next;
+  reg [LINE_W-1:0] win_data_next[0:2];
+  reg [2*LINE_WORDS-1:0] win_flag_next[0:2];
+  reg [2:0] win_ok_next;
 
   always @* begin
     for (c = 0; c < 4; c = c + 1) begin
@@ -424,10 +484,10 @@ module rgl_rx_ring #(
         cand_ok[c]   = 1'b1;
         cand_data[c] = rd_data;
         cand_flag[c] = line_flags(rd_data);
-      end else if (c < 2) begin
-        cand_ok[c]   = win_ok_reg[c%2];
-        cand_data[c] = win_data_reg[c%2];
-        cand_flag[c] = win_flag_reg[c%2];
+      end else if (c < 3) begin
+        cand_ok[c]   = win_ok_reg[c%3];
+        cand_data[c] = win_data_reg[c%3];
+        cand_flag[c] = win_flag_reg[c%3];
       end
     end
   end
@@ -450,43 +510,35 @@ module rgl_rx_ring #(
       for (c = 0; c <= NSRC; c = c + 1) begin
         flag_column[c] = cand_flag_all[2*c+f];
       end
-      flag_next[f] = take ? |(count_hot & flag_column) : flag_column[0];
+      flag_next[f] = |(count_hot & flag_column);
     end
   end
 
+  // a count never passes one beat, so the window moves on at most a line
   always @* begin
-    for (j = 0; j < 2; j = j + 1) begin
-      // a chunk never passes the window, so the window moves on at most a line
-      case (advance)
-        2'd0: begin
-          win_ok_next[j]   = cand_ok[j];
-          win_data_next[j] = cand_data[j];
-          win_flag_next[j] = cand_flag[j];
-        end
-        2'd1: begin
-          win_ok_next[j]   = cand_ok[j+1];
-          win_data_next[j] = cand_data[j+1];
-          win_flag_next[j] = cand_flag[j+1];
-        end
-        default: begin
-          win_ok_next[j]   = cand_ok[j+2];
-          win_data_next[j] = cand_data[j+2];
-          win_flag_next[j] = cand_flag[j+2];
-        end
-      endcase
+    for (j = 0; j < 3; j = j + 1) begin
+      if (advance[0]) begin
+        win_ok_next[j]   = cand_ok[j+1];
+        win_data_next[j] = cand_data[j+1];
+        win_flag_next[j] = cand_flag[j+1];
+      end else begin
+        win_ok_next[j]   = cand_ok[j];
+        win_data_next[j] = cand_data[j];
+        win_flag_next[j] = cand_flag[j];
+      end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      win_ok_reg <= 2'b00;
+      win_ok_reg <= 3'b000;
       rd_pend_reg <= 1'b0;
       wp_reg <= {PTR_W{1'b0}};
       rp_reg <= {PTR_W{1'b0}};
       fill_reg <= {PTR_W{1'b0}};
       cl_reg <= {LN_W{1'b0}};
     end else if (link_reset) begin
-      win_ok_reg <= 2'b00;
+      win_ok_reg <= 3'b000;
       rd_pend_reg <= 1'b0;
       wp_reg <= {PTR_W{1'b0}};
       rp_reg <= {PTR_W{1'b0}};
@@ -513,8 +565,10 @@ module rgl_rx_ring #(
     end
     win_data_reg[0] <= win_data_next[0];
     win_data_reg[1] <= win_data_next[1];
+    win_data_reg[2] <= win_data_next[2];
     win_flag_reg[0] <= win_flag_next[0];
     win_flag_reg[1] <= win_flag_next[1];
+    win_flag_reg[2] <= win_flag_next[2];
     src_flag_reg    <= flag_next;
   end
 

@@ -1,4 +1,4 @@
-// Receive ring take: next window, fill and pointer fields for a take of the whole chunk or none.
+// Receive ring take: next window, fill and pointer fields for the count of words taken.
 
 module rgl_rx_ring_take #(
     parameter NSRC  = 64,
@@ -9,14 +9,12 @@ module rgl_rx_ring_take #(
     input  wire            fill_high,      // 512 or more stored
     input  wire [     6:0] w1_n,           // words reaching W2 next cycle
     input  wire [     3:0] cand_ok,        // lines rp_line to rp_line + 3 can enter the window
-    input  wire [  NSRC:0] count_hot,      // words in the chunk, one-hot
-    input  wire            take,           // the formatter takes the chunk
+    input  wire [  NSRC:0] count_hot,      // words taken this cycle, one-hot
     output wire [     1:0] advance,        // lines the window moves on
     output wire [     5:0] off_next,
     output wire [     8:0] fill_low_next,
     output wire            fill_less,      // the high fill bits step down
     output wire            fill_more,      // or up
-    output wire            empty_hit,
     output wire [NSRC-1:0] present_next
 );
 
@@ -36,12 +34,10 @@ module rgl_rx_ring_take #(
   integer                     c;
 
   // Every next-state field is formed for each count from registers, then
-  // picked by the one-hot count with one AND-OR per bit. The take only
-  // chooses between that pick and the column of no words taken.
+  // picked by the one-hot count with one AND-OR per bit.
   reg     [   (NSRC+1)*2-1:0] each_advance;
   reg     [   (NSRC+1)*6-1:0] each_off;
   reg     [   (NSRC+1)*9-1:0] each_fill;
-  reg     [           NSRC:0] each_empty;
   reg     [           NSRC:0] each_borrow;
   reg     [           NSRC:0] each_carry;
   reg     [(NSRC+1)*NSRC-1:0] each_present;
@@ -64,7 +60,6 @@ module rgl_rx_ring_take #(
           (count_sum[7:6] == 2'd1) ? cand_ok[2:1] : cand_ok[3:2];
       each_advance[2*c+:2] = count_sum[7:6];
       each_off[6*c+:6] = count_sum[5:0];
-      each_empty[c] = fill_low == c[8:0];
       each_fill[9*c+:9] = fill_sum[8:0];
       each_borrow[c] = (fill_low < c[8:0]) && !fill_sum[9];
       each_carry[c] = fill_sum[9] && !(fill_low < c[8:0]);
@@ -84,7 +79,6 @@ module rgl_rx_ring_take #(
   reg [     5:0] all_off;
   reg [     8:0] all_fill;
   reg [NSRC-1:0] all_present;
-  reg            all_empty;
   reg            all_less;
   reg            all_more;
 
@@ -113,18 +107,15 @@ module rgl_rx_ring_take #(
       end
       all_present[f] = |(count_hot & pick_column);
     end
-    all_empty = |(count_hot & each_empty);
-    all_less  = |(count_hot & each_borrow);
-    all_more  = |(count_hot & each_carry);
+    all_less = |(count_hot & each_borrow);
+    all_more = |(count_hot & each_carry);
   end
 
-  // TAKE OR STAY
-  assign advance       = take ? all_advance : each_advance[1:0];
-  assign off_next      = take ? all_off : each_off[5:0];
-  assign fill_low_next = take ? all_fill : each_fill[8:0];
-  assign fill_less     = take ? all_less : each_borrow[0];
-  assign fill_more     = take ? all_more : each_carry[0];
-  assign empty_hit     = take ? all_empty : each_empty[0];
-  assign present_next  = take ? all_present : each_present[NSRC-1:0];
+  assign advance       = all_advance;
+  assign off_next      = all_off;
+  assign fill_low_next = all_fill;
+  assign fill_less     = all_less;
+  assign fill_more     = all_more;
+  assign present_next  = all_present;
 
 endmodule

@@ -52,6 +52,7 @@ module rgl_rx_unpacker #(
   wire [   WORDS-1:0] r5_round;
   wire                ring_empty;
   wire [    NSRC-1:0] ring_present;
+  wire [    NSRC-1:0] ring_live;
   wire [ NSRC*32-1:0] ring_words;
   wire [  NSRC*2-1:0] ring_tag;
   wire [    NSRC-1:0] ring_add;
@@ -129,8 +130,11 @@ module rgl_rx_unpacker #(
       .wr_words      (r5_words),
       .wr_skip       (r5_skip),
       .wr_tag        (r5_tag),
+      .wr_add        (r5_add),
+      .wr_round      (r5_round),
       .empty         (ring_empty),
       .src_present   (ring_present),
+      .src_live      (ring_live),
       .src_words     (ring_words),
       .src_tag       (ring_tag),
       .src_add       (ring_add),
@@ -157,6 +161,7 @@ module rgl_rx_unpacker #(
       .byp_round     (r5_round),
       .ring_empty    (ring_empty),
       .src_present   (ring_present),
+      .src_live      (ring_live),
       .src_words     (ring_words),
       .src_tag       (ring_tag),
       .src_add       (ring_add),

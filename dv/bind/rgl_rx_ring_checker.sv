@@ -12,7 +12,10 @@ module rgl_rx_ring_checker #(
     input wire [      6:0] written,
     input wire [ NSRC-1:0] present,
     input wire             link_reset,
-    input wire             take
+    input wire             take,
+    input wire [      6:0] take_count,
+    input wire [      6:0] stay_count,
+    input wire [      6:0] carry
 );
 
   // FILL REGISTER, kept beside the pointers with the words written this cycle
@@ -26,14 +29,29 @@ module rgl_rx_ring_checker #(
   a_present_stored :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(present) <= fill);
 
-  // READ POINTER, moved on by the whole chunk or not at all, unless the link resets
+  // READ POINTER, moved on by the count of the take or of the cycle without one
   a_take_moves :
   assert property (@(posedge clk) disable iff (!rst_n) take && !link_reset |=> rp == $past(
-      rp + PTR_W'($countones(present))
+      rp + PTR_W'(take_count)
   ));
 
   a_stay :
-  assert property (@(posedge clk) disable iff (!rst_n) !take && !link_reset |=> rp == $past(rp));
+  assert property (@(posedge clk) disable iff (!rst_n) !take && !link_reset |=> rp == $past(
+      rp + PTR_W'(stay_count)
+  ));
+
+  // a take never covers more than one beat of entries
+  a_count_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> take_count <= NSRC);
+
+  // entries taken as an arrival and not yet counted: nothing older is left
+  a_carry_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) carry != 7'd0 |-> fill == '0);
+
+  // the chunk is a run of placed words from the read pointer
+  a_present_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) present == '0 ||
+      $countones(present) + written <= fill);
 
 endmodule
 
@@ -49,5 +67,8 @@ bind rgl_rx_ring rgl_rx_ring_checker #(
     .written   (w2_n),
     .present   (present_reg),
     .link_reset(link_reset),
-    .take      (take)
+    .take      (take),
+    .take_count(take_count),
+    .stay_count(stay_count),
+    .carry     (carry)
 );

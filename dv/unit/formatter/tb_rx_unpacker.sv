@@ -46,7 +46,6 @@ class flit_data;
   int body[`RGL_BEATS];  // body words in each beat
   bit [31:0] first[`RGL_BEATS];  // first body word of each beat
   int stored[`RGL_BEATS];  // words each beat leaves in the ring
-  bit trail[`RGL_BEATS];  // the beat's last stored word is a prefix
 
   function new();
     class3_beat = -1;
@@ -55,7 +54,6 @@ class flit_data;
       body[i]   = 0;
       first[i]  = 32'd0;
       stored[i] = 0;
-      trail[i]  = 0;
     end
   endfunction
 endclass
@@ -118,7 +116,6 @@ class flit_packer;
           expected.push_back(pkt);
           flit.words[32*w+:32] = pkt.prefix();
           flit.stored[beat]++;
-          flit.trail[beat] = 1;
           if (pkt.pkt_class == 2'd3 && flit.class3_beat < 0) flit.class3_beat = beat;
           open_short = (pkt.body_len < 8);
           foreach (pkt.body[i]) open_words.push_back(pkt.body[i]);
@@ -129,7 +126,6 @@ class flit_packer;
       if (flit.body[beat] == 0) flit.first[beat] = flit.words[32*w+:32];
       flit.body[beat]++;
       flit.stored[beat]++;
-      flit.trail[beat] = 0;
     end
   endfunction
 endclass
@@ -142,8 +138,6 @@ class beat_record;
   int words_before;
   bit has_class3;
   bit [31:0] first_body;
-  int stored;
-  bit trail;
   int flit_body;  // body words of the whole flit, on beat 0
   int lead;  // lead beat of the flit, on beat 0
   bit open_start;
@@ -342,8 +336,6 @@ module tb;
       rec.open_start = item.flit.open_start;
       rec.body_words = (shown < 0) ? 0 : item.flit.body[shown];
       rec.first_body = (shown < 0) ? 0 : item.flit.first[shown];
-      rec.stored = (shown < 0) ? 0 : item.flit.stored[shown];
-      rec.trail = (shown < 0) ? 0 : item.flit.trail[shown];
       rec.flit_body = 0;
       foreach (item.flit.body[b]) rec.flit_body += item.flit.body[b];
       rec.has_class3 = item.beat == item.flit.class3_beat;
@@ -477,13 +469,9 @@ module tb;
   endfunction
 
   // LATENCY, beat b of a flit on m_rx in R6 + b = its own R2 + 4
-  // A beat bypasses the ring when every body word before it has been loaded
-  // into m_rx, the output register can load, and no beat of the two cycles
-  // before it left words in the ring, which stay there two cycles before
-  // showing. A prefix left last in the ring shows in no count, so the beats
-  // up to the next one with body words are not checked.
-  bit ring_trail = 0;
-
+  // A beat is owed R6 + b when every body word before it has been taken from
+  // m_rx by its R5 + b (the receive timing rule), whatever the ring holds:
+  // every body word before it loaded into m_rx, and the beat there taken now.
   function automatic void check_latency();
     begin
       foreach (beats[i]) begin
@@ -493,16 +481,8 @@ module tb;
         if (cycle == rec.r2_cycle + 3) begin
           if (rec.has_class3) exp_protocol++;
           rec.bypassed = (presented == rec.words_before) && (!m_rx_valid || m_rx_ready) &&
-              link_active && !ring_trail;
-          foreach (beats[k]) begin
-            if (beats[k].epoch == epoch && beats[k].r2_cycle < rec.r2_cycle &&
-                beats[k].r2_cycle >= rec.r2_cycle - 2 && !beats[k].bypassed &&
-                beats[k].stored > 0)
-              rec.bypassed = 0;
-          end
+              link_active;
           rec.armed = rec.bypassed && (rec.body_words > 0);
-          if (!rec.bypassed && rec.stored > 0 && rec.trail) ring_trail = 1;
-          else if (rec.body_words > 0) ring_trail = 0;
           if (strict_rate && rec.body_words > 0 && !rec.armed) begin
             eligible_misses++;
             fail($sformatf("beat %0d at full rate found the ring busy", rec.beat));
@@ -654,7 +634,6 @@ module tb;
     // monitor has taken the last beat of the old link
     if (mon_open) aborts_expected++;
     epoch++;
-    ring_trail = 0;
     packer.restart();
     outstanding = 0;
     presented = 0;
@@ -832,6 +811,8 @@ module tb;
     repeat (600) send_at_rate();
     $display("DRAIN: %0d of 600 flits delivered on arrival after the stall",
              checked_flits - drain_start);
+    // the lag must be won back while the traffic goes on
+    if (checked_flits == drain_start) fail("no flit delivered on arrival after the stall");
     repeat (8) drive_cycle(0, 0);
     drain();
     packer.long_pct = 10;
