@@ -56,10 +56,10 @@ module rgl_rx_ring_merge #(
   integer                   b;
 
   // ARRIVAL KEPT COUNTS, kept entries before each raw entry and the raw length
-  reg     [(WORDS+1)*7-1:0] a_kept;
-  reg     [(WORDS+1)*7-1:0] kept_sum                       [0:LEVELS];
-  reg     [      WORDS-1:0] a_last;  // the last kept entry
-  reg     [            6:0] a_len;
+  reg     [(WORDS+1)*7-1:0] arrival_kept;
+  reg     [(WORDS+1)*7-1:0] kept_sum                             [0:LEVELS];
+  reg     [      WORDS-1:0] arrival_last;  // the last kept entry
+  reg     [            6:0] arrival_len;
 
   always @* begin
     for (i = 0; i <= WORDS; i = i + 1) begin
@@ -74,12 +74,12 @@ module rgl_rx_ring_merge #(
         end
       end
     end
-    a_kept = kept_sum[LEVELS];
-    a_len  = 7'd0;
+    arrival_kept = kept_sum[LEVELS];
+    arrival_len  = 7'd0;
     for (i = 0; i < WORDS; i = i + 1) begin
-      a_last[i] = !wr_skip[i] && ((wr_skip | ({WORDS{1'b1}} >> (WORDS - 1 - i))) == {WORDS{1'b1}});
-      if (a_last[i]) begin
-        a_len = a_len | (i[6:0] + 7'd1);
+      arrival_last[i] = !wr_skip[i] && ((wr_skip | ({WORDS{1'b1}} >> (WORDS - 1 - i))) == {WORDS{1'b1}});
+      if (arrival_last[i]) begin
+        arrival_len = arrival_len | (i[6:0] + 7'd1);
       end
     end
   end
@@ -89,14 +89,14 @@ module rgl_rx_ring_merge #(
   reg [   WORDS*EW-1:0] w1c_data_reg;
   reg [(WORDS+1)*7-1:0] w1c_kept_reg;
   reg [            6:0] w1c_len_reg;
-  reg [            6:0] t1_reg;
-  reg [            6:0] t1_next;
-  reg [   WORDS*EW-1:0] a_data;
+  reg [            6:0] carry_reg;
+  reg [            6:0] carry_next;
+  reg [   WORDS*EW-1:0] arrival_data;
 
   always @* begin
     for (i = 0; i < WORDS; i = i + 1) begin
       // a skipped entry is zero, so a part's tail never reaches the next part
-      a_data[EW*i+:EW] = {EW{!wr_skip[i]}} &
+      arrival_data[EW*i+:EW] = {EW{!wr_skip[i]}} &
           {1'b1, wr_round[i], wr_add[i], wr_tag[2*i+:2], wr_words[32*i+:32]};
     end
   end
@@ -104,58 +104,58 @@ module rgl_rx_ring_merge #(
   always @(posedge clk) begin
     if (!rst_n) begin
       w1c_valid_reg <= 1'b0;
-      t1_reg <= 7'd0;
+      carry_reg <= 7'd0;
     end else if (link_reset) begin
       w1c_valid_reg <= 1'b0;
-      t1_reg <= 7'd0;
+      carry_reg <= 7'd0;
     end else begin
       w1c_valid_reg <= wr_valid;
-      t1_reg <= t1_next;
+      carry_reg <= carry_next;
     end
   end
 
   always @(posedge clk) begin
-    w1c_data_reg <= a_data;
-    w1c_kept_reg <= a_kept;
-    w1c_len_reg  <= a_len;
+    w1c_data_reg <= arrival_data;
+    w1c_kept_reg <= arrival_kept;
+    w1c_len_reg  <= arrival_len;
   end
 
   // OFFSETS, nine-bit two's complement, from registers
-  reg [6:0] c_bin;
+  reg [6:0] chunk_count;
 
   always @* begin
-    c_bin = 7'd0;
+    chunk_count = 7'd0;
     for (i = 0; i <= NSRC; i = i + 1) begin
       if (chunk_hot[i]) begin
-        c_bin = c_bin | i[6:0];
+        chunk_count = chunk_count | i[6:0];
       end
     end
   end
 
-  wire                fill_big = |fill[PTR_W-1:7];
-  wire [         6:0] f7 = fill[6:0];
-  wire [         8:0] s9 = {2'b00, f7} - {2'b00, w2_n};  // placed words not taken, wp - rp
-  wire                s_pos = !s9[8] && (s9 != 9'd0);
+  wire fill_high = |fill[PTR_W-1:7];
+  wire [6:0] fill_low = fill[6:0];
+  wire [8:0] placed_left = {2'b00, fill_low} - {2'b00, w2_n};  // placed words not taken, wp - rp
+  wire placed_some = !placed_left[8] && (placed_left != 9'd0);
   // Every placed word not taken is in the chunk; only then do later places follow.
-  wire                complete = !fill_big && (s_pos ? (s9 == {2'b00, c_bin}) : (c_bin == 7'd0));
-  wire                t1_zero = (t1_reg == 7'd0);
-  wire [         6:0] len1 = w1c_valid_reg ? w1c_len_reg : 7'd0;
-  // t1 is not zero only when nothing older is left, so fill is then zero
-  wire [         8:0] o1 = t1_zero ? {2'b00, f7} : 9'd0 - {2'b00, t1_reg};
-  wire [         8:0] oa = o1 + {2'b00, len1};
-  wire [         8:0] a_end = oa + (wr_valid ? WORDS[8:0] : 9'd0);
+  wire                complete = !fill_high && (placed_some ? (placed_left == {2'b00, chunk_count}) : (chunk_count == 7'd0));
+  wire carry_zero = (carry_reg == 7'd0);
+  wire [6:0] w1_len = w1c_valid_reg ? w1c_len_reg : 7'd0;
+  // a carry is left only when nothing older is, so fill is then zero
+  wire [8:0] offset_w1 = carry_zero ? {2'b00, fill_low} : 9'd0 - {2'b00, carry_reg};
+  wire [8:0] offset_arrival = offset_w1 + {2'b00, w1_len};
+  wire [8:0] arrival_end = offset_arrival + (wr_valid ? WORDS[8:0] : 9'd0);
 
   // SHIFTS, amount = NSRC less the part's position
-  wire [         8:0] amt2 = NSRC[8:0] - s9;
-  wire [         8:0] amt1 = NSRC[8:0] - o1;
-  wire [         8:0] amta = NSRC[8:0] - oa;
-  wire                in2 = !amt2[8] && (amt2 < (NSRC + WORDS));
-  wire                in1 = !amt1[8] && (amt1 < (NSRC + WORDS));
-  wire                ina = !amta[8] && (amta < (NSRC + WORDS)) && (amta != 9'd0);
+  wire [8:0] shift_w2 = NSRC[8:0] - placed_left;
+  wire [8:0] shift_w1 = NSRC[8:0] - offset_w1;
+  wire [8:0] shift_arrival = NSRC[8:0] - offset_arrival;
+  wire reach_w2 = !shift_w2[8] && (shift_w2 < (NSRC + WORDS));
+  wire reach_w1 = !shift_w1[8] && (shift_w1 < (NSRC + WORDS));
+  wire                reach_arrival = !shift_arrival[8] && (shift_arrival < (NSRC + WORDS)) && (shift_arrival != 9'd0);
 
   // W2 words with their scan flags and live bits
-  reg  [WORDS*EW-1:0] w2_part;
-  reg  [         1:0] w2_tag;
+  reg [WORDS*EW-1:0] w2_part;
+  reg [1:0] w2_tag;
 
   always @* begin
     for (i = 0; i < WORDS; i = i + 1) begin
@@ -172,7 +172,7 @@ module rgl_rx_ring_merge #(
 
   wire [NSRC*EW-1:0] w2_out;
   wire [NSRC*EW-1:0] w1_out;
-  wire [NSRC*EW-1:0] a_out;
+  wire [NSRC*EW-1:0] arrival_out;
 
   rgl_rx_ring_shift #(
       .IN (WORDS),
@@ -181,8 +181,8 @@ module rgl_rx_ring_merge #(
       .AW (SW)
   ) u_shift_w2 (
       .in_data (w2_part),
-      .amount  (amt2[SW-1:0]),
-      .enable  (complete && in2),
+      .amount  (shift_w2[SW-1:0]),
+      .enable  (complete && reach_w2),
       .out_data(w2_out)
   );
 
@@ -193,8 +193,8 @@ module rgl_rx_ring_merge #(
       .AW (SW)
   ) u_shift_w1 (
       .in_data (w1c_data_reg),
-      .amount  (amt1[SW-1:0]),
-      .enable  (complete && in1 && w1c_valid_reg),
+      .amount  (shift_w1[SW-1:0]),
+      .enable  (complete && reach_w1 && w1c_valid_reg),
       .out_data(w1_out)
   );
 
@@ -204,85 +204,85 @@ module rgl_rx_ring_merge #(
       .EW (EW),
       .AW (SW)
   ) u_shift_a (
-      .in_data (a_data),
-      .amount  (amta[SW-1:0]),
-      .enable  (complete && ina && wr_valid),
-      .out_data(a_out)
+      .in_data (arrival_data),
+      .amount  (shift_arrival[SW-1:0]),
+      .enable  (complete && reach_arrival && wr_valid),
+      .out_data(arrival_out)
   );
 
   // MERGE, the parts never overlap
   reg [NSRC*EW-1:0] ext;
   reg [   NSRC-1:0] ext_present;
-  reg [   NSRC-1:0] mp;
-  reg [   NSRC-1:0] ml;
-  reg [NSRC*32-1:0] mw;
-  reg [ NSRC*2-1:0] mt;
-  reg [   NSRC-1:0] ma;
-  reg [   NSRC-1:0] mr;
+  reg [   NSRC-1:0] merged_present;
+  reg [   NSRC-1:0] merged_live;
+  reg [NSRC*32-1:0] merged_words;
+  reg [ NSRC*2-1:0] merged_tag;
+  reg [   NSRC-1:0] merged_add;
+  reg [   NSRC-1:0] merged_round;
 
   always @* begin
-    ext = w2_out | w1_out | a_out;
+    ext = w2_out | w1_out | arrival_out;
     for (i = 0; i < NSRC; i = i + 1) begin
-      ext_present[i] = complete && ({2'b00, i[6:0]} < a_end);
-      mp[i] = chunk_present[i] || ext_present[i];
-      ml[i] = chunk_present[i] || ext[EW*i+36];
-      mw[32*i+:32] = ({32{chunk_present[i]}} & chunk_words[32*i+:32]) | ext[EW*i+:32];
-      mt[2*i+:2] = ({2{chunk_present[i]}} & chunk_tag[2*i+:2]) | ext[EW*i+32+:2];
-      ma[i] = (chunk_present[i] && chunk_add[i]) || ext[EW*i+34];
-      mr[i] = (chunk_present[i] && chunk_round[i]) || ext[EW*i+35];
+      ext_present[i] = complete && ({2'b00, i[6:0]} < arrival_end);
+      merged_present[i] = chunk_present[i] || ext_present[i];
+      merged_live[i] = chunk_present[i] || ext[EW*i+36];
+      merged_words[32*i+:32] = ({32{chunk_present[i]}} & chunk_words[32*i+:32]) | ext[EW*i+:32];
+      merged_tag[2*i+:2] = ({2{chunk_present[i]}} & chunk_tag[2*i+:2]) | ext[EW*i+32+:2];
+      merged_add[i] = (chunk_present[i] && chunk_add[i]) || ext[EW*i+34];
+      merged_round[i] = (chunk_present[i] && chunk_round[i]) || ext[EW*i+35];
     end
   end
 
-  assign m_present = mp;
-  assign m_live    = ml;
-  assign m_words   = mw;
-  assign m_tag     = mt;
-  assign m_add     = ma;
-  assign m_round   = mr;
+  assign m_present = merged_present;
+  assign m_live    = merged_live;
+  assign m_words   = merged_words;
+  assign m_tag     = merged_tag;
+  assign m_add     = merged_add;
+  assign m_round   = merged_round;
 
   // COUNTS
-  reg [6:0] k2;
-  reg [6:0] room1;
-  reg [6:0] cut1;
-  reg [6:0] k1;
-  reg [6:0] kstay;
-  reg [6:0] ta;
-  reg [8:0] room_a;
+  reg [6:0] w2_taken;
+  reg [6:0] w1_room;
+  reg [6:0] w1_cut;
+  reg [6:0] w1_taken;
+  reg [6:0] w1_carried;
+  reg [6:0] arrival_taken;
+  reg [8:0] arrival_room;
 
   always @* begin
     // W2 words in M
-    k2 = 7'd0;
+    w2_taken = 7'd0;
     if (complete) begin
-      k2 = ((f7 > NSRC[6:0]) ? NSRC[6:0] : f7) - c_bin;
+      w2_taken = ((fill_low > NSRC[6:0]) ? NSRC[6:0] : fill_low) - chunk_count;
     end
     // raw entries of the W1 copy below the cut
-    room1 = (!amt1[8] && amt1 < 9'd128) ? amt1[6:0] : 7'd0;
-    cut1  = t1_reg;
-    if (complete && f7 < NSRC[6:0]) begin
-      cut1 = (len1 < room1) ? len1 : room1;
+    w1_room = (!shift_w1[8] && shift_w1 < 9'd128) ? shift_w1[6:0] : 7'd0;
+    w1_cut  = carry_reg;
+    if (complete && fill_low < NSRC[6:0]) begin
+      w1_cut = (w1_len < w1_room) ? w1_len : w1_room;
     end
-    k1 = 7'd0;
-    kstay = 7'd0;
+    w1_taken   = 7'd0;
+    w1_carried = 7'd0;
     for (i = 0; i <= WORDS; i = i + 1) begin
-      if (w1c_valid_reg && cut1 == i[6:0]) begin
-        k1 = w1c_kept_reg[7*i+:7];
+      if (w1c_valid_reg && w1_cut == i[6:0]) begin
+        w1_taken = w1c_kept_reg[7*i+:7];
       end
-      if (w1c_valid_reg && t1_reg == i[6:0]) begin
-        kstay = w1c_kept_reg[7*i+:7];
+      if (w1c_valid_reg && carry_reg == i[6:0]) begin
+        w1_carried = w1c_kept_reg[7*i+:7];
       end
     end
     // raw entries of the arrival in M, counted next cycle
-    room_a = amta;
-    ta = 7'd0;
-    if (complete && wr_valid && ina) begin
-      ta = (room_a > WORDS[8:0]) ? WORDS[6:0] : room_a[6:0];
+    arrival_room  = shift_arrival;
+    arrival_taken = 7'd0;
+    if (complete && wr_valid && reach_arrival) begin
+      arrival_taken = (arrival_room > WORDS[8:0]) ? WORDS[6:0] : arrival_room[6:0];
     end
-    t1_next = take ? ta : 7'd0;
+    carry_next = take ? arrival_taken : 7'd0;
   end
 
-  assign take_count = c_bin + k2 + k1;
-  assign stay_count = kstay;
-  assign carry      = t1_reg;
+  assign take_count = chunk_count + w2_taken + w1_taken;
+  assign stay_count = w1_carried;
+  assign carry      = carry_reg;
 
   always @* begin
     for (i = 0; i <= NSRC; i = i + 1) begin
@@ -292,8 +292,8 @@ module rgl_rx_ring_merge #(
   end
 
   // EMPTY, nothing left to take after this cycle
-  assign empty_take = complete && (f7 <= NSRC[6:0]) && (oa <= NSRC[8:0]) &&
-      (!wr_valid || (oa + {2'b00, a_len} <= NSRC[8:0]));
-  assign empty_stay = !fill_big && (f7 == 7'd0) && (len1 <= t1_reg) && (!wr_valid || a_len == 7'd0);
+  assign empty_take = complete && (fill_low <= NSRC[6:0]) && (offset_arrival <= NSRC[8:0]) &&
+      (!wr_valid || (offset_arrival + {2'b00, arrival_len} <= NSRC[8:0]));
+  assign empty_stay = !fill_high && (fill_low == 7'd0) && (w1_len <= carry_reg) && (!wr_valid || arrival_len == 7'd0);
 
 endmodule
