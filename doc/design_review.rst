@@ -385,7 +385,7 @@ way.
 Review of the ring's take past its window
 -----------------------------------------
 
-The read side gained a three-line window that reads a line ahead, and a
+The read side gained a window that reads ahead of the chunk, and a
 merged source that lets a take cover the write stages and the arrival of
 the same cycle (rows G1 above and the ring's drain rate). Its description
 was reviewed before its RTL in the same way. Every finding was accepted.
@@ -428,8 +428,9 @@ was reviewed before its RTL in the same way. Every finding was accepted.
      - The first take of a drain from the middle of a line finds its next
        line unread and is short.
      - minor
-     - Stated; one short take per drain.
-     - formatter unit test (deep drain)
+     - The window holds four lines, so the line is read before the advance
+       needs it and no take of a drain is short.
+     - formatter unit test (deep drain), ring_drain_arrival
    * - H5
      - The count, ``t1`` and a W1 copy without a write were not gated: a
        literal ``t1`` load with no arrival is not zero, and an old ``L1``

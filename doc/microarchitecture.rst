@@ -282,9 +282,9 @@ words not taken, and it is negative when the first -s words of W2 were taken.
 When ``t1`` is not zero everything older was taken, so ``fill`` is zero and
 s = -``w2_n``.
 
-Read window. The read side keeps the three lines from the read pointer's line
-in window registers. Each cycle the next window is picked from four candidate
-lines (the read line to three lines on), each taken from a staging line, from
+Read window. The read side keeps the four lines from the read pointer's line
+in window registers. Each cycle the next window is picked from five candidate
+lines (the read line to four lines on), each taken from a staging line, from
 a bank read that returns this cycle, or from the window itself, in that order
 of priority. The window and the read offset move on by the take's count (or
 by the count of a cycle without a take, below), which is at most one beat, so
@@ -293,12 +293,13 @@ the window moves on by at most one line a cycle.
 One line is read a cycle at most: the lowest window line that is in neither a
 staging line nor the window, that lies below the first line not yet written
 to its bank (so never a line at or past the write pointer's line, which holds
-words of the previous lap), and whose read is not pending. Because the window
-reaches two lines past the read line, the line that the next chunk needs is
-normally there when a take moves the window on. The exception is the first
-take of a drain from the middle of a line, when the window moves on to a line
-that was not read yet, and the take after it is short. From then on a backlog
-in the banks drains at 64 entries a cycle on the large build, which is 57
+words of the previous lap), and whose read is not pending. The chunk lies in
+the window's first two lines, and the window reaches two lines past them, so
+a take that moves the window on finds the line that the next chunk needs
+already there, even at the start of a drain from the middle of a line. (With
+three lines the second take of such a drain was short, and the drain time
+then varied by a cycle with the read offset.) A backlog in the banks
+therefore drains at 64 entries a cycle on the large build, which is 57
 body words of 8-word packets (59-word flits bring 52.4) and 58 of 10-word
 packets (53.5). Lines enter the window in order and each is read once, so
 reads in consecutive cycles are for neighbouring lines, and a waiting line is
@@ -308,7 +309,7 @@ written in the next cycle as above.
 register               holds
 =====================  =======================================================
 ``rp_reg``             read pointer, line and offset, with spare high bits
-``win_data_reg``       the three window lines, words and tags
+``win_data_reg``       the four window lines, words and tags
 ``win_ok_reg``         each window line holds the ring's current words
 ``rd_pend_reg``        a bank read returns this cycle, for ``rd_line_reg``
 ``fill_reg``           placed and W2 words not taken, so no pointer subtract
@@ -441,7 +442,7 @@ waiting for its bank is never needed for a new line. The pointers carry two
 spare high bits, so a full ring and an empty one differ.
 
 Link reset. On ``fc_link_reset`` the ring clears its pointers, fill, the
-three window lines, the thermometer, the pending bank read, the staging lines
+four window lines, the thermometer, the pending bank read, the staging lines
 (a line waiting for its bank is dropped), the W1 copy and ``t1``, and sets
 the empty flag. Words in W1 and W2 are dropped, and the formatter clears the
 hold register and the pending start. A packet that was open on ``m_rx`` ends
@@ -654,7 +655,7 @@ Receive beats
   (``rgl_rx_beat_compact`` drops the skipped words), and the formatter's
   ring source and hold register hold 16 entries. The read side and the
   formatter are those of the large build with two segments and the same
-  64-word lines and three-line window, so the ring offers a merged source of
+  64-word lines and four-line window, so the ring offers a merged source of
   16 entries (*N* = 16, and an arrival or W1 copy of 16 raw entries) and the
   formatter takes it whole, as in "Receive ring and formatter". A beat
   bypasses the ring when the

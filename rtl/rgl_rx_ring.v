@@ -115,7 +115,7 @@ module rgl_rx_ring #(
       {{(18 - PTR_W) {1'b0}}, placed_left};
 
   // next state for the count of words taken, one-hot
-  reg     [     3:0] cand_ok;  // lines rp_line to rp_line + 3 can enter the window
+  reg     [     4:0] cand_ok;  // lines rp_line to rp_line + 4 can enter the window
   // a count of one beat at most moves the window one line, so the high bit is never set
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [     1:0] advance;
@@ -155,7 +155,7 @@ module rgl_rx_ring #(
       .fill_low     (fill_next[8:0]),
       .fill_high    (fill_high),
       .w1_n         (w1_n),
-      .cand_ok      (cand_ok),
+      .cand_ok      (cand_ok[3:0]),
       .count_hot    (count_hot),
       .advance      (advance),
       .off_next     (off_next),
@@ -337,9 +337,9 @@ module rgl_rx_ring #(
     end
   end
 
-  // READ WINDOW, lines rp_line to rp_line + 2; the chunk lies in the first two
-  reg [      LINE_W-1:0] win_data_reg[0:2];
-  reg [2*LINE_WORDS-1:0] win_flag_reg[0:2];  // per word: rounds, takes a slot
+  // READ WINDOW, lines rp_line to rp_line + 3; the chunk lies in the first two
+  reg [      LINE_W-1:0] win_data_reg[0:3];
+  reg [2*LINE_WORDS-1:0] win_flag_reg[0:3];  // per word: rounds, takes a slot
 
   function [2*LINE_WORDS-1:0] line_flags;
     input [LINE_W-1:0] line;
@@ -354,7 +354,7 @@ module rgl_rx_ring #(
       end
     end
   endfunction
-  reg  [       2:0] win_ok_reg;
+  reg  [       3:0] win_ok_reg;
   reg               rd_pend_reg;
   reg  [  LN_W-1:0] rd_line_reg;
   wire [LINE_W-1:0] bank_rdata0;
@@ -365,20 +365,25 @@ module rgl_rx_ring #(
   reg  [  LN_W-1:0] rd_line;
   reg  [  LN_W-1:0] need_line;
   reg  [  LN_W-1:0] diff;
-  reg  [       2:0] need;
+  reg  [       3:0] need;
 
   // One read a cycle, of the lowest window line that is missing and already
   // written to its bank. Lines at or past the write pointer's line hold words
   // of the previous lap and are never read.
   always @* begin
-    for (c = 0; c < 3; c = c + 1) begin
+    for (c = 0; c < 4; c = c + 1) begin
       need_line = rp_line + c[LN_W-1:0];
       diff = cl_reg - need_line;
       need[c] = !win_ok_reg[c] && !(rd_pend_reg && rd_line_reg == need_line) &&
           (diff != {LN_W{1'b0}}) && !diff[LN_W-1];
     end
-    rd_en = |need;
-    rd_line = need[0] ? rp_line : (need[1] ? rp_line + 1'b1 : rp_line + {{(LN_W - 2) {1'b0}}, 2'd2});
+    rd_en   = |need;
+    rd_line = rp_line + {{(LN_W - 2) {1'b0}}, 2'd3};
+    for (c = 2; c >= 0; c = c - 1) begin
+      if (need[c]) begin
+        rd_line = rp_line + c[LN_W-1:0];
+      end
+    end
     rd_bank = 2'b00;
     if (rd_en) begin
       rd_bank[rd_line[0]] = 1'b1;
@@ -464,14 +469,14 @@ module rgl_rx_ring #(
   wire [LN_W-1:0] rp_line_next = advance[0] ? rp_line_one : rp_line;
   wire [PTR_W-1:0] rp_next = {rp_line_next, off_next};
   reg [LN_W-1:0] slot_line;
-  reg [LINE_W-1:0] cand_data[0:3];
-  reg [2*LINE_WORDS-1:0] cand_flag[0:3];
-  reg [LINE_W-1:0] win_data_next[0:2];
-  reg [2*LINE_WORDS-1:0] win_flag_next[0:2];
-  reg [2:0] win_ok_next;
+  reg [LINE_W-1:0] cand_data[0:4];
+  reg [2*LINE_WORDS-1:0] cand_flag[0:4];
+  reg [LINE_W-1:0] win_data_next[0:3];
+  reg [2*LINE_WORDS-1:0] win_flag_next[0:3];
+  reg [3:0] win_ok_next;
 
   always @* begin
-    for (c = 0; c < 4; c = c + 1) begin
+    for (c = 0; c < 5; c = c + 1) begin
       slot_line = rp_line + c[LN_W-1:0];
       cand_ok[c] = 1'b0;
       cand_data[c] = {LINE_W{1'b0}};
@@ -484,10 +489,10 @@ module rgl_rx_ring #(
         cand_ok[c]   = 1'b1;
         cand_data[c] = rd_data;
         cand_flag[c] = line_flags(rd_data);
-      end else if (c < 3) begin
-        cand_ok[c]   = win_ok_reg[c%3];
-        cand_data[c] = win_data_reg[c%3];
-        cand_flag[c] = win_flag_reg[c%3];
+      end else if (c < 4) begin
+        cand_ok[c]   = win_ok_reg[c%4];
+        cand_data[c] = win_data_reg[c%4];
+        cand_flag[c] = win_flag_reg[c%4];
       end
     end
   end
@@ -516,7 +521,7 @@ module rgl_rx_ring #(
 
   // a count never passes one beat, so the window moves on at most a line
   always @* begin
-    for (j = 0; j < 3; j = j + 1) begin
+    for (j = 0; j < 4; j = j + 1) begin
       if (advance[0]) begin
         win_ok_next[j]   = cand_ok[j+1];
         win_data_next[j] = cand_data[j+1];
@@ -531,14 +536,14 @@ module rgl_rx_ring #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      win_ok_reg <= 3'b000;
+      win_ok_reg <= 4'b0000;
       rd_pend_reg <= 1'b0;
       wp_reg <= {PTR_W{1'b0}};
       rp_reg <= {PTR_W{1'b0}};
       fill_reg <= {PTR_W{1'b0}};
       cl_reg <= {LN_W{1'b0}};
     end else if (link_reset) begin
-      win_ok_reg <= 3'b000;
+      win_ok_reg <= 4'b0000;
       rd_pend_reg <= 1'b0;
       wp_reg <= {PTR_W{1'b0}};
       rp_reg <= {PTR_W{1'b0}};
@@ -566,9 +571,11 @@ module rgl_rx_ring #(
     win_data_reg[0] <= win_data_next[0];
     win_data_reg[1] <= win_data_next[1];
     win_data_reg[2] <= win_data_next[2];
+    win_data_reg[3] <= win_data_next[3];
     win_flag_reg[0] <= win_flag_next[0];
     win_flag_reg[1] <= win_flag_next[1];
     win_flag_reg[2] <= win_flag_next[2];
+    win_flag_reg[3] <= win_flag_next[3];
     src_flag_reg    <= flag_next;
   end
 
