@@ -460,5 +460,5 @@ was reviewed before its RTL in the same way. Every finding was accepted.
      - minor
      - The reset clears the pending read and staging lines; the table is
        updated; the small build's *N*, lines and win-back are given.
-     - small-ring_drain_arrival, formatter unit test at four lanes
+     - formatter unit test at four lanes, small-rx_rate_after_stall
 
