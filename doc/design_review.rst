@@ -451,9 +451,13 @@ was reviewed before its RTL in the same way. Every finding was accepted.
      - The depth of the new paths into the count and into the scan was not
        given.
      - moderate
-     - Stated: offsets formed in the cycle from registers, about ten gate
-       levels before the scan for the later parts.
-     - synthesis (``make synth``), receive unpacker slack
+     - Stated: offsets formed in the cycle from registers. Not met yet: the
+       small build's synthesis puts the later parts at the scan about 970 ps
+       into the cycle, and the path from ``carry_reg`` through the offsets and
+       the scan into the pending-start registers misses the clock by
+       118.7 ps. Forming the shift amounts a cycle ahead is the next step.
+     - synthesis of the small build (``make synth``, synthesis step); the
+       large build was not synthesized
    * - H8
      - Link reset, the old register table and the small build's figures
        were incomplete.

@@ -362,9 +362,12 @@ the bypass. If the chunk is not complete, *M* is the chunk alone and no later
 part is reached. The slot and round-up flags of W2 words come from their tags
 and prefix lengths, those of the W1 copy and the arrival from the parse's
 flags. Each part passes a log shifter whose amount is formed in the cycle
-from registers (one 8-bit add or subtract), so the entries of the later
-parts reach the formatter's scan about ten gate levels after those of the
-chunk, whose flags come pre-aligned from ``src_flag_reg``.
+from registers, so the entries of the later parts reach the formatter's scan
+later than those of the chunk, whose flags come pre-aligned from
+``src_flag_reg``. On the small build that is about 970 ps into the cycle, and
+the path from ``carry_reg`` through the offsets and the scan misses the clock
+by 118.7 ps (``make synth``, synthesis step). The amounts are to be formed a
+cycle ahead.
 
 The take. In a cycle in which the ring is the source (hold register empty,
 ring not empty) and the output register can load, the formatter takes the
