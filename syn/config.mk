@@ -1,12 +1,13 @@
 # Layout settings of rgl_link for OpenROAD-flow-scripts on ASAP7. The flow
 # starts from the synthesized netlist (SYNTH_NETLIST_FILES, given by the
-# caller) and this folder's constraints.
+# caller) and this folder's constraints. DESIGN_NAME picks the module that is
+# laid out: the whole link, or one unit that synthesis kept as a module.
 SYN_HOME := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 
 export PLATFORM = asap7
-export DESIGN_NAME = rgl_link
-export DESIGN_NICKNAME = rgl_link
-export VERILOG_FILES = $(filter-out +incdir+%,$(addprefix $(SYN_HOME)/../,$(shell sed -e 's://.*::' $(SYN_HOME)/../rtl/rgl_link.f)))
+export DESIGN_NAME ?= rgl_link
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export VERILOG_FILES = $(addprefix $(SYN_HOME)/../,$(filter-out +incdir+%,$(shell sed -e 's://.*::' $(SYN_HOME)/../rtl/rgl_link.f)))
 export VERILOG_INCLUDE_DIRS = $(SYN_HOME)/../rtl
 export SDC_FILE = $(SYN_HOME)/rgl_link.sdc
 
@@ -25,7 +26,18 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.50
+export PLACE_DENSITY = 0.60
+
+# TIMING REPAIR
+# Every failing end is repaired, not only the worst share of them.
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 5
+
+# HOOKS
+# The reset is timed from clock tree synthesis on (rgl_link.sdc), and the
+# final report leaves a summary for layout_report.sh.
+export PRE_CTS_TCL = $(SYN_HOME)/time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_HOME)/layout_summary.tcl

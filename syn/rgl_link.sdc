@@ -7,6 +7,7 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Logic outside the block takes up to a fifth of the period on each side.
 # The least input delay is the clock-to-output time of a flop at the fast
 # corner. The hold time of the flops that outputs feed is taken as zero.
+# A unit laid out on its own gets the same budgets on its ports.
 set io_max [expr {0.2 * $clk_period}]
 set in_min 30
 set out_min 0
@@ -19,6 +20,7 @@ set_output_delay -clock clk -min $out_min [all_outputs]
 
 # RESET
 # rst_n reaches every control register through one net that stays unbuffered
-# until placement repairs it, so its paths are left untimed and only the other
-# ports are timed.
+# until placement builds its buffer tree, so its paths are left untimed in
+# synthesis and placement. time_reset.tcl takes this exception back before
+# clock tree synthesis, and the layout times rst_n from there to the end.
 set_false_path -from [get_ports rst_n]
