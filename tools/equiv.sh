@@ -56,11 +56,12 @@ path_of() {
 }
 jobs=${EQUIV_JOBS:-$kept $top}
 
-# cells MODULE: the cell instances of one module of the netlist
+# cells MODULE: the cell instances of one module of the netlist, as
+# synthesis writes them or as the router does (after layout)
 cells() {
   awk -v m="$1" '
     $1 == "module" { name = $2; sub(/\(.*/, "", name); inside = name == m; next }
-    inside && /^  [^ ]+ [^ ]+ \($/ { count++ }
+    inside && /^ +[A-Za-z_][A-Za-z0-9_]* +[^ ]+ \(/ && $1 !~ /^(input|output|inout|wire|assign)$/ { count++ }
     END { print count + 0 }
   ' "$net"
 }

@@ -101,9 +101,44 @@ synth_checks = $(foreach b,$(BUILDS),$(call check,synth-$(b),$(call synth_cmd,$(
   $(call check,equiv-$(b),$(call equiv_cmd,$(b))))
 
 # PLACE AND ROUTE
-# The stock flow with the router in OpenROAD's place, from the synthesized
-# netlist and the layout settings in syn/config.mk. Not run yet.
+# The stock flow with the router as OpenROAD's executable, from the
+# synthesized netlist and the layout settings in syn/config.mk, one unit
+# (DESIGN_NAME, a module that synthesis kept) at a time, each build in its
+# own flow variant. The run stops at the final report; the routed netlist is
+# 6_final.v. PNR_CORES is the flow's NUM_CORES.
 PNR = laypnr
 PNR_DIR = $(BUILD_DIR)/pnr
-pnr_cmd = cd $(ROOT) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-  WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$$(command -v $(PNR)) SYNTH_NETLIST_FILES=$(call synth_dir,16)/rgl_link.v $(1)
+PNR_CORES ?= 4
+pnr_results = $(PNR_DIR)/results/asap7/$(2)/lanes$(1)
+pnr_reports = $(PNR_DIR)/reports/asap7/$(2)/lanes$(1)
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  WORK_HOME=$(PNR_DIR) FLOW_VARIANT=lanes$(1) DESIGN_NAME=$(2) NUM_CORES=$(PNR_CORES) \
+  OPENROAD_EXE=$$(command -v $(PNR)) SYNTH_NETLIST_FILES=$(call synth_dir,$(1))/rgl_link.v
+# $(call pnr_cmd,LANES,MODULE): MODULE of that build from the netlist to its
+# final report, every stage anew
+pnr_cmd = cd $(ROOT) && rm -rf $(call pnr_results,$(1),$(2)) $(call pnr_reports,$(1),$(2)) \
+  $(PNR_DIR)/logs/asap7/$(2)/lanes$(1) && $(call pnr_flow,$(1),$(2)) $(call pnr_results,$(1),$(2))/6_final.v \
+  $(PNR_DIR)/logs/asap7/$(2)/lanes$(1)/6_report.log
+# $(call pnr_report_cmd,LANES,MODULE): the layout's targets, read from its reports
+pnr_report_cmd = cd $(ROOT) && syn/layout_report.sh lanes$(1)-$(2) $(call pnr_reports,$(1),$(2))
+
+# ROUTED EQUIVALENCE
+# The routed module takes the place of its synthesized one in a copy of the
+# netlist, and equiv.sh proves that module alone against the RTL.
+pnr_equiv_dir = $(PNR_DIR)/equiv/lanes$(1)/$(2)
+pnr_equiv_cmd = cd $(ROOT) && d=$(call pnr_equiv_dir,$(1),$(2)) && rm -rf $$d && mkdir -p $$d/net && \
+  routed=$(call pnr_results,$(1),$(2))/6_final.v && [ -s $$routed ] && \
+  awk -v m=$(2) '$$1 == "module" { n = $$2; sub(/\(.*/, "", n); drop = n == m } !drop { print } \
+    $$1 == "endmodule" { drop = 0 }' $(call synth_dir,$(1))/rgl_link.v >$$d/net/rgl_link.v && \
+  cat $$routed >>$$d/net/rgl_link.v && \
+  EQUIV_JOBS=$(2) tools/equiv.sh $(1) $$d/net $$d/jobs $(EQUIV_THREADS) \
+    $(CELL_LIBS) -- $(MACRO_LIBS) -- $(MACRO_PORTS) -- $(RTL_SOURCES)
+
+# $(pnr_checks): for each of PNR_BUILDS, synthesis (unless PNR_SYNTH=0 takes
+# the netlist already in its folder), then each unit of PNR_UNITS, or of
+# PNR_UNITS_LANES, laid out, read and proved, for the target pnr
+PNR_SYNTH ?= 1
+pnr_checks = $(foreach b,$(PNR_BUILDS),$(if $(filter 1,$(PNR_SYNTH)),$(call check,synth-$(b),$(call synth_cmd,$(b)))) \
+  $(foreach u,$(or $(PNR_UNITS),$(PNR_UNITS_$(b))),$(call check,pnr-$(b)-$(u),$(call pnr_cmd,$(b),$(u))) \
+    $(call check,layout-$(b)-$(u),$(call pnr_report_cmd,$(b),$(u))) \
+    $(call check,routed-equiv-$(b)-$(u),$(call pnr_equiv_cmd,$(b),$(u)))))
