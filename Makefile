@@ -70,6 +70,17 @@ export KNOWN_FAIL
 MUTANT_UNITS ?= tx_packer tx_protect replay lane_stripe width_ctrl rx_fec rx_sequencer rx_unpacker flow_control
 MUTANT_JOBS ?= $(shell nproc)
 
+# PLACE AND ROUTE
+# Both builds are past 40,000 cells, so each is laid out unit by unit, every
+# unit being a module that synthesis keeps. The receive unpacker is laid out
+# as its parse, ring and format parts. PNR_UNITS picks units of every build in
+# PNR_BUILDS; by default each build takes its own list, smallest first.
+PNR_BUILDS ?= $(BUILDS)
+PNR_UNITS_16 ?= rgl_regs rgl_flow_control rgl_width_ctrl rgl_lane_stripe rgl_tx_packer \
+  rgl_tx_protect rgl_replay rgl_rx_sequencer rgl_rx_fec rgl_rx_format rgl_rx_ring rgl_rx_parse
+PNR_UNITS_4 ?= rgl_regs rgl_flow_control rgl_width_ctrl rgl_lane_stripe rgl_tx_packer \
+  rgl_tx_protect rgl_replay rgl_rx_sequencer rgl_rx_fec rgl_rx_format rgl_rx_ring rgl_rx_beat_parse
+
 # LINT
 # Waivers of slang warnings, each with its reason.
 SLANG_WAIVERS =
@@ -79,7 +90,7 @@ slang_lint = cd $(ROOT) && slang --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS
   --top $(TOP) -G LANES=$(1) $(RTL_SOURCES)
 
 .DEFAULT_GOAL := help
-.PHONY: help lint test elab model synth mutants clean rtl-build
+.PHONY: help lint test elab model synth pnr mutants clean rtl-build
 
 help:
 	@echo "make lint      Verilator and slang on each build ($(BUILDS))"
@@ -89,6 +100,7 @@ help:
 	@echo "make coverage  line, branch and cover-point coverage of the unit and top-level tests"
 	@echo "make model     the protocol models (not in CI)"
 	@echo "make synth     synthesis of each build ($(BUILDS)), reports in build/synth/lanesN, and its equivalence"
+	@echo "make pnr       synthesis, then layout, layout checks and routed equivalence of each unit (not in CI)"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
 	@echo "make mutant-proofs  equivalence proofs of the mutants that survive their tests"
 	@echo "make clean     remove build/"
@@ -152,6 +164,9 @@ model:
 
 synth:
 	@st=0; $(synth_checks) exit $$st
+
+pnr:
+	@st=0; $(pnr_checks) exit $$st
 
 mutants:
 	@dv/mutants/run.sh $(MUTANT_JOBS) $(MUTANT_UNITS)
