@@ -30,6 +30,9 @@ export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+# Units with wide ports have more pins than every second track of a die sized
+# by its cells holds, so pins take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # TIMING REPAIR
 # Every failing end is repaired, not only the worst share of them.

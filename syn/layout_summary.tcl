@@ -20,7 +20,7 @@ set cell_area 0.0
 set macro_area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[lsearch -exact $physical $master] >= 0} { continue }
+  if {[lsearch -exact $physical [$master getName]] >= 0} { continue }
   set area [expr {double([$master getWidth]) * [$master getHeight] / $units / $units}]
   if {[$master isBlock]} {
     incr macros
