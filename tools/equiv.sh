@@ -61,7 +61,7 @@ jobs=${EQUIV_JOBS:-$kept $top}
 cells() {
   awk -v m="$1" '
     $1 == "module" { name = $2; sub(/\(.*/, "", name); inside = name == m; next }
-    inside && /^ +[A-Za-z_][A-Za-z0-9_]* +[^ ]+ \(/ && $1 !~ /^(input|output|inout|wire|assign)$/ { count++ }
+    inside && /^ +[A-Za-z_][A-Za-z0-9_]* +[^ ]+ +\(/ && $1 !~ /^(input|output|inout|wire|assign)$/ { count++ }
     END { print count + 0 }
   ' "$net"
 }
