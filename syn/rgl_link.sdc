@@ -13,10 +13,16 @@ set in_min 30
 set out_min 0
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 
-set_input_delay -clock clk -max $io_max $inputs
-set_input_delay -clock clk -min $in_min $inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $out_min [all_outputs]
+# The flops on the far side of every port share this block's clock tree, so
+# port delays count from the clock at one of our own flops. Counted from the
+# ideal edge, each input register missed hold by the tree's insertion delay
+# (some 110 ps after clock tree synthesis) and took a hold buffer.
+set reference [lindex [all_registers -clock_pins] 0]
+
+set_input_delay -clock clk -reference_pin $reference -max $io_max $inputs
+set_input_delay -clock clk -reference_pin $reference -min $in_min $inputs
+set_output_delay -clock clk -reference_pin $reference -max $io_max [all_outputs]
+set_output_delay -clock clk -reference_pin $reference -min $out_min [all_outputs]
 
 # RESET
 # rst_n reaches every control register through one net that stays unbuffered
