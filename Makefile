@@ -54,13 +54,13 @@ endif
 # packets delivered in the cycle the receiver leaves active.
 # top-rx_rate_after_stall: the ring path drains below the flit rate (README,
 # known issues). small-regs_* and small-credits_update_loss: the register tests
-# refuse the small build. small-replay_limit_retrain, small-review_reset_idle,
+# refuse the small build. small-replay_limit_retrain,
 # small-cover_init_link_lost, small-ring_drain_arrival: see the README's known
 # issues.
 KNOWN_FAIL ?= top-bad_limit_link_lost_traffic top-link_loss_mid_flit \
   top-link_down_l0p top-link_down_traffic top-rx_rate_after_stall \
   $(addprefix small-,regs_map regs_counters regs_retrain regs_interrupts regs_collisions \
-  regs_init_epoch credits_update_loss replay_limit_retrain review_reset_idle \
+  regs_init_epoch credits_update_loss replay_limit_retrain \
   cover_init_link_lost ring_drain_arrival)
 export KNOWN_FAIL
 

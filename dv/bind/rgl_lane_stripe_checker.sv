@@ -27,12 +27,17 @@ module rgl_lane_stripe_checker #(
   // cycles later on the small build.
   localparam int Lag = (LANES >= 16) ? 1 : 4;
 
+  // A reset clears every share in flight, so phy_tx_valid follows the share only once
+  // reset has been high for the whole lag, and is low before that.
+  int unsigned up_cycles = 0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) up_cycles <= 0;
+    else if (up_cycles < Lag) up_cycles <= up_cycles + 1;
+  end
+
   a_valid_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, Lag
-  ) |-> phy_tx_valid == $past(
-      tx_flit_valid, Lag
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_tx_valid == (up_cycles >= Lag ? $past(tx_flit_valid, Lag) : 1'b0));
 
   a_valid_low_in_reset :
   assert property (@(posedge clk) !rst_n |=> !phy_tx_valid);
