@@ -78,6 +78,8 @@ module rgl_replay #(
 
   wire active = link_state == `RGL_LINK_ACTIVE;
 
+  `include "rgl_seq.vh"
+
   // STATE
   reg [ROWS-1:0] row_valid_reg;
   reg [SEQ_W-1:0] row_seq_reg[0:ROWS-1];
@@ -136,16 +138,16 @@ module rgl_replay #(
   wire [SEQ_W-1:0] held_missing = lp_msg[`RGL_HELD_MISSING];
   wire [SEQ_W-1:0] held_high = lp_msg[`RGL_HELD_HIGH];
 
-  wire [SEQ_W-1:0] span = next_reg - base_reg;
-  wire [SEQ_W-1:0] ack_dist = lp_ack - base_reg;
-  wire ack_ok = lp_use & (ack_dist <= span);
+  wire [SEQ_W-1:0] span = seq_minus(next_reg, base_reg);
+  wire [SEQ_W-1:0] ack_dist = seq_minus(lp_ack, base_reg);
+  wire ack_ok = lp_use & ~seq_less(span, ack_dist);
   wire ack_progress = ack_ok & (ack_dist != {SEQ_W{1'b0}});
-  wire [SEQ_W-1:0] nak_dist = nak_seq - base_reg;
+  wire [SEQ_W-1:0] nak_dist = seq_minus(nak_seq, base_reg);
   // the flit's own ack is applied first, so a nak below it is ignored
-  wire nak_inside = (nak_dist < span) & ~(ack_ok & (nak_dist < ack_dist));
-  wire [SEQ_W-1:0] held_low_dist = held_missing - base_reg;
-  wire [SEQ_W-1:0] held_high_dist = held_high - base_reg;
-  wire held_ok = msg_held & (held_high_dist < span) & (held_low_dist < held_high_dist);
+  wire nak_inside = seq_less(nak_dist, span) & ~(ack_ok & seq_less(nak_dist, ack_dist));
+  wire [SEQ_W-1:0] held_low_dist = seq_minus(held_missing, base_reg);
+  wire [SEQ_W-1:0] held_high_dist = seq_minus(held_high, base_reg);
+  wire held_ok = msg_held & seq_less(held_high_dist, span) & seq_less(held_low_dist, held_high_dist);
 
   // FREE MASKS
   // Every row compares its own number with the ack and the held range, so a
@@ -172,20 +174,36 @@ module rgl_replay #(
   end
 
   wire [QUEUE_W-1:0] queue_tail = queue_head_reg + queue_count_reg[QUEUE_W-1:0];
-  wire [SEQ_W-1:0] queue_head_seq = queue_reg[queue_head_reg];
+  reg [SEQ_W-1:0] head_seq_reg;  // queue_reg at the head, kept to shorten the slot decision
+  wire [SEQ_W-1:0] queue_head_seq = head_seq_reg;
   wire queue_any = queue_count_reg != {(QUEUE_W + 1) {1'b0}};
   wire head_in_side0 = side_valid_reg[0] & (side_seq_reg[0] == queue_head_seq);
   wire head_in_side1 = side_valid_reg[1] & (side_seq_reg[1] == queue_head_seq);
   wire head_in_row = row_valid_reg[queue_head_seq[ROW_W-1:0]] &
       (row_seq_reg[queue_head_seq[ROW_W-1:0]] == queue_head_seq);
   wire head_stored = head_in_row | head_in_side0 | head_in_side1;
+  // A copy is made only from the head's row, which then holds queue_head_seq, so the row's
+  // free test is made on that number directly.
+  wire [SEQ_W-1:0] head_dist = seq_minus(queue_head_seq, base_reg);
+  wire head_free = (ack_ok & seq_less(head_dist, ack_dist)) |
+      (held_ok & seq_less(held_low_dist, head_dist) & ~seq_less(held_high_dist, head_dist));
   // an ack can pass the go-back-N pointer, which then resumes at the oldest
   // unacknowledged flit
-  wire [SEQ_W-1:0] gbn_raw_dist = gbn_ptr_reg - base_reg;
-  wire [SEQ_W-1:0] gbn_eff = gbn_raw_dist[SEQ_W-1] ? base_reg : gbn_ptr_reg;
-  wire gbn_in_side0 = side_valid_reg[0] & (side_seq_reg[0] == gbn_eff);
-  wire gbn_in_side1 = side_valid_reg[1] & (side_seq_reg[1] == gbn_eff);
-  wire gbn_in_row = row_valid_reg[gbn_eff[ROW_W-1:0]] & (row_seq_reg[gbn_eff[ROW_W-1:0]] == gbn_eff);
+  wire [SEQ_W-1:0] gbn_raw_dist = seq_minus(gbn_ptr_reg, base_reg);
+  wire gbn_behind = seq_before(gbn_ptr_reg, base_reg);
+  wire [SEQ_W-1:0] gbn_eff = gbn_behind ? base_reg : gbn_ptr_reg;
+  // both candidates looked up in parallel, selected after the subtract
+  wire ptr_in_side0 = side_valid_reg[0] & (side_seq_reg[0] == gbn_ptr_reg);
+  wire ptr_in_side1 = side_valid_reg[1] & (side_seq_reg[1] == gbn_ptr_reg);
+  wire ptr_in_row = row_valid_reg[gbn_ptr_reg[ROW_W-1:0]] &
+      (row_seq_reg[gbn_ptr_reg[ROW_W-1:0]] == gbn_ptr_reg);
+  wire base_in_side0 = side_valid_reg[0] & (side_seq_reg[0] == base_reg);
+  wire base_in_side1 = side_valid_reg[1] & (side_seq_reg[1] == base_reg);
+  wire base_in_row = row_valid_reg[base_reg[ROW_W-1:0]] &
+      (row_seq_reg[base_reg[ROW_W-1:0]] == base_reg);
+  wire gbn_in_side0 = gbn_behind ? base_in_side0 : ptr_in_side0;
+  wire gbn_in_side1 = gbn_behind ? base_in_side1 : ptr_in_side1;
+  wire gbn_in_row = gbn_behind ? base_in_row : ptr_in_row;
   wire gbn_stored = gbn_in_row | gbn_in_side0 | gbn_in_side1;
 
   // T2 WRITE
@@ -197,9 +215,11 @@ module rgl_replay #(
       pk_flit_done;
   wire t2_lp_write = t2_valid_reg & (t2_kind_reg == KIND_NEW) & pk_share_valid & t2_lp_share &
       (pk_flit_count != {`RGL_COUNT_W{1'b0}}) & active & ~link_reset;
-  wire [SEQ_W-1:0] next_now = next_reg + {{(SEQ_W - 1) {1'b0}}, t2_write};
-  wire [SEQ_W-1:0] span_now = next_now - base_reg;
-  wire window_open = ~row_valid_reg[next_now[ROW_W-1:0]] & ~span_now[SEQ_W-1];
+  // the window for both outcomes of the late row write, selected by it
+  wire [SEQ_W-1:0] next_one = next_reg + 1'b1;
+  wire window_stay = ~row_valid_reg[next_reg[ROW_W-1:0]] & ~seq_before(next_reg, base_reg);
+  wire window_step = ~row_valid_reg[next_one[ROW_W-1:0]] & ~seq_before(next_one, base_reg);
+  wire window_open = t2_write ? window_step : window_stay;
 
   // T1 DECISION
   wire decide = tx_run & tx_slot_start;
@@ -219,7 +239,13 @@ module rgl_replay #(
 
   // GO-BACK-N POINTER, one step per slot
   wire gbn_step = decide & active & ~pick_sel & gbn_on_reg;
-  wire [SEQ_W-1:0] gbn_after = gbn_eff + 1'b1;
+  wire [SEQ_W-1:0] ptr_one = gbn_ptr_reg + 1'b1;
+  wire [SEQ_W-1:0] base_one = base_reg + 1'b1;
+  wire [SEQ_W-1:0] gbn_after = gbn_behind ? base_one : ptr_one;
+  // the pointer's end tests for both outcomes of the late row write
+  wire gbn_at_next = gbn_behind ? (base_reg == next_reg) : (gbn_ptr_reg == next_reg);
+  wire gbn_end_stay = gbn_behind ? (base_one == next_reg) : (ptr_one == next_reg);
+  wire gbn_end = t2_write ? gbn_at_next : gbn_end_stay;
 
   // REPLAY TIMER
   wire timer_run = active & (span != {SEQ_W{1'b0}});
@@ -230,8 +256,10 @@ module rgl_replay #(
   wire gbn_start_nak = msg_gbn & nak_inside;
   wire gbn_start = timer_expire | retrain_resume | gbn_start_nak;
   wire [SEQ_W-1:0] gbn_start_seq = gbn_start_nak & ~timer_expire & ~retrain_resume ? nak_seq : base_reg;
-  wire [SEQ_W-1:0] gbn_start_dist = gbn_start_seq - base_reg;
-  wire [SEQ_W-1:0] gbn_cur_dist = gbn_eff - base_reg;
+  // A nak moves a running go-back-N back only to an older number. Both distances are from
+  // base_reg, so that of the running pointer is the raw one or zero.
+  wire gbn_nak_older = ~gbn_behind & seq_less(nak_dist, gbn_raw_dist);
+  wire gbn_restart = ~gbn_on_reg | gbn_nak_older | timer_expire | retrain_resume;
 
   // SELECTIVE QUEUE PUSH AND POP
   wire queue_full = queue_count_reg[QUEUE_W];
@@ -257,6 +285,10 @@ module rgl_replay #(
   wire held_resend = held_ok & (held_low_dist == {SEQ_W{1'b0}}) & ~held_in_side & ~held_queued;
   wire queue_push = ((msg_sel & nak_inside) | held_resend) & ~queue_full;
   wire queue_pop = decide & active & queue_any;
+  wire [SEQ_W-1:0] queue_in = msg_sel ? nak_seq : held_missing;
+  // the push lands at the head when it finds the queue empty after the pop
+  wire push_at_head = queue_push & (queue_count_reg[QUEUE_W-1:0] == {{(QUEUE_W - 1) {1'b0}}, queue_pop});
+  wire [QUEUE_W-1:0] queue_head_one = queue_head_reg + 1'b1;
 
   // CONTROL STATE
   integer i;
@@ -292,7 +324,7 @@ module rgl_replay #(
       end
       // an ack that covers the flit in the same cycle drops the reservation,
       // or the entry would keep an acknowledged flit until the number wraps
-      if (decide && sel_copy && !free_mask[queue_head_seq[ROW_W-1:0]]) begin
+      if (decide && sel_copy && !head_free) begin
         side_valid_reg[sel_copy_index] <= 1'b1;
       end
 
@@ -303,14 +335,12 @@ module rgl_replay #(
 
       // go-back-N
       if (gbn_start) begin
-        if (!gbn_on_reg || gbn_start_dist < gbn_cur_dist || timer_expire || retrain_resume) begin
-          gbn_ptr_reg <= gbn_start_seq;
-        end
+        if (gbn_restart) gbn_ptr_reg <= gbn_start_seq;
         gbn_on_reg <= 1'b1;
       end else if (gbn_step) begin
         gbn_ptr_reg <= gbn_after;
-        if (gbn_after == next_now) gbn_on_reg <= 1'b0;
-      end else if (gbn_on_reg && gbn_eff == next_reg) begin
+        if (gbn_end) gbn_on_reg <= 1'b0;
+      end else if (gbn_on_reg && gbn_at_next) begin
         gbn_on_reg <= 1'b0;
       end
 
@@ -334,7 +364,9 @@ module rgl_replay #(
   always @(posedge clk) begin
     if (t2_write) row_seq_reg[next_reg[ROW_W-1:0]] <= next_reg;
     if (decide && sel_copy) side_seq_reg[sel_copy_index] <= queue_head_seq;
-    if (queue_push) queue_reg[queue_tail] <= msg_sel ? nak_seq : held_missing;
+    if (queue_push) queue_reg[queue_tail] <= queue_in;
+    if (push_at_head) head_seq_reg <= queue_in;
+    else if (queue_pop) head_seq_reg <= queue_reg[queue_head_one];
   end
 
   // T2 REGISTERS
