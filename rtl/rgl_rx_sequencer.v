@@ -59,6 +59,8 @@ module rgl_rx_sequencer #(
 
   wire active = link_state == `RGL_LINK_ACTIVE;
 
+  `include "rgl_seq.vh"
+
   // STATE
   reg [SEQ_W-1:0] rel_reg;  // next number to release from a slot
   reg [SEQ_W-1:0] commit_reg;  // first number neither released nor held, the ack
@@ -90,7 +92,8 @@ module rgl_rx_sequencer #(
   // RELEASE READ
   wire [SLOT_W-1:0] rel_slot = rel_reg[SLOT_W-1:0];
   wire rd_ready;
-  wire rel_held = slot_valid_reg[rel_slot] & (slot_seq_reg[rel_slot] == rel_reg);
+  reg rel_held_reg;  // the slot of rel_reg holds rel_reg
+  wire rel_held = rel_held_reg;
   wire rel_missing = ~rel_held;
   wire rel_phase;  // small build: a release read meets no hold write if it starts now
   wire rd_issue = active & rel_held & rd_ready & rel_phase;
@@ -106,27 +109,32 @@ module rgl_rx_sequencer #(
   wire good_flit = active & fe_lp_valid & fe_good & lp_payload & arr_r4_reg;
   wire bad_flit = active & fe_lp_valid & ~fe_good;
 
-  wire [SEQ_W-1:0] seq_dist = seq - rel_reg;
-  wire [SEQ_W-1:0] commit_dist = seq - commit_reg;
+  wire [SEQ_W-1:0] seq_dist = seq_minus(seq, rel_reg);
+  wire [SEQ_W-1:0] commit_dist = seq_minus(seq, commit_reg);
+  wire seq_at_rel = seq == rel_reg;
   wire [SLOT_W-1:0] slot = seq[SLOT_W-1:0];
   // The sender's span is measured from the ack, so the duplicate test is too:
   // every number in half the space before the ack is delivered or held.
   wire older = commit_dist[SEQ_W-1];
   wire in_slot = slot_valid_reg[slot] & (slot_seq_reg[slot] == seq);
-  wire releasing = rd_issue & (seq_dist == {SEQ_W{1'b0}});
+  wire releasing = rd_issue & seq_at_rel;
   wire duplicate = good_flit & (older | in_slot | releasing);
   wire fresh = good_flit & ~duplicate;
-  wire deliver_now = fresh & (seq_dist == {SEQ_W{1'b0}}) & shown_r4_reg & ~busy;
+  wire deliver_now = fresh & seq_at_rel & shown_r4_reg & ~busy;
   wire far = seq_dist >= SLOTS_SEQ;
   // one past the highest held number, the release pointer when none is held
-  wire [SEQ_W-1:0] hi_raw = hi_reg - rel_reg;
+  wire [SEQ_W-1:0] hi_raw = seq_minus(hi_reg, rel_reg);
   wire none_held = (held_reg == {(SEQ_W + 1) {1'b0}}) | hi_raw[SEQ_W-1];
   wire [SEQ_W-1:0] hi_dist = none_held ? {SEQ_W{1'b0}} : hi_raw;
   wire [SEQ_W-1:0] hi_now = none_held ? rel_reg : hi_reg;
   wire [SEQ_W:0] free_slots = SLOTS_COUNT - held_reg;
   wire room = free_slots >= {{(SEQ_W - 8) {1'b0}}, hold_room};
-  wire fills = (seq_dist == {SEQ_W{1'b0}}) | (seq_dist < hi_dist);
+  wire seq_below_hi = seq_less(seq_dist, hi_dist);
+  wire fills = seq_at_rel | seq_below_hi;
   wire hold = fresh & ~deliver_now & ~far & (fills | room);
+  // A hold only ever finds its slot free, so the slot's number and info are written for
+  // every arrival that finds it free, which keeps the late hold decision off their enables.
+  wire stash = arr_r4_reg & ~slot_valid_reg[slot];
   wire drop = fresh & ~deliver_now & ~hold;
 
   assign upk_deliver = active & (rel_r4_reg | deliver_now);
@@ -248,7 +256,7 @@ module rgl_rx_sequencer #(
         end
         data_r4_reg <= data_r3_reg;
         beat_r4_reg <= beat_r3_reg;
-        if (hold) info_reg[slot] <= {fe_flit_count, beat_r4_reg};
+        if (stash) info_reg[slot] <= {fe_flit_count, beat_r4_reg};
       end
 
       rgl_hold_beat_buffer #(
@@ -285,23 +293,41 @@ module rgl_rx_sequencer #(
   reg msg_gbn_reg;
   reg msg_nak_reg;
 
-  // Both counts are formed before the late hold decision and only selected
-  // by it, to keep the adder off the path from the link payload.
-  wire [SEQ_W:0] held_down = held_reg - {{SEQ_W{1'b0}}, rd_issue};
-  wire [SEQ_W:0] held_up = held_reg + {{SEQ_W{1'b0}}, ~rd_issue};
+  // The counts are formed before the late hold and release decisions and only
+  // selected by them, to keep the adders off the path from the link payload.
+  wire [SEQ_W:0] held_one_down = held_reg - 1'b1;
+  wire [SEQ_W:0] held_one_up = held_reg + 1'b1;
+  wire [SEQ_W:0] held_down = rd_issue ? held_one_down : held_reg;
+  wire [SEQ_W:0] held_up = rd_issue ? held_reg : held_one_up;
 
   wire rel_step = rd_issue | deliver_now;
-  wire [SEQ_W-1:0] rel_next = rel_reg + {{(SEQ_W - 1) {1'b0}}, rel_step};
+  wire [SEQ_W-1:0] rel_one = rel_reg + 1'b1;
+  wire [SEQ_W-1:0] rel_next = rel_step ? rel_one : rel_reg;
+
+  // RELEASE LOOKAHEAD
+  // Whether the next release number is held is found a cycle ahead, for both
+  // outcomes of the late release step and with this cycle's hold, so the
+  // release read starts from a register.
+  wire [SLOT_W-1:0] rel_one_slot = rel_one[SLOT_W-1:0];
+  wire one_held = slot_valid_reg[rel_one_slot] & (slot_seq_reg[rel_one_slot] == rel_one);
+  wire hold_at_rel = hold & (slot == rel_slot);
+  wire hold_at_one = hold & (slot == rel_one_slot);
+  wire rel_held_stay = hold_at_rel ? (seq == rel_reg) : rel_held_reg;
+  wire rel_held_step = hold_at_one ? (seq == rel_one) : one_held;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) rel_held_reg <= 1'b0;
+    else rel_held_reg <= rel_step ? rel_held_step : rel_held_stay;
+  end
 
   // Both nak pointers trail the release pointer by at most one number, so
   // falling behind is kept in a flag set when the release pointer steps
   // past them. No subtract or add of the release pointer reaches them.
   reg nak_ptr_behind_reg;
   reg nak_lim_behind_reg;
-  wire [SEQ_W-1:0] nak_lim_dist = nak_lim_reg - rel_reg;
+  wire [SEQ_W-1:0] nak_lim_dist = seq_minus(nak_lim_reg, rel_reg);
   wire [SEQ_W-1:0] nak_ptr_now = nak_ptr_behind_reg ? rel_reg : nak_ptr_reg;
   wire [SEQ_W-1:0] nak_lim_now = nak_lim_behind_reg ? rel_reg : nak_lim_reg;
-  wire [SEQ_W-1:0] rel_one = rel_reg + 1'b1;
   wire [SEQ_W-1:0] nak_ptr_one = nak_ptr_reg + 1'b1;
   wire [SEQ_W-1:0] nak_ptr_step = nak_ptr_behind_reg ? rel_one : nak_ptr_one;
   wire nak_ptr_at_rel = nak_ptr_behind_reg | (nak_ptr_reg == rel_reg);
@@ -424,7 +450,7 @@ module rgl_rx_sequencer #(
       if (rd_issue) slot_valid_reg[rel_slot] <= 1'b0;
       if (hold) slot_valid_reg[slot] <= 1'b1;
       held_reg <= hold ? held_up : held_down;
-      if (hold && (seq_dist >= hi_dist)) hi_reg <= seq + 1'b1;
+      if (hold && !seq_below_hi) hi_reg <= seq + 1'b1;
       else hi_reg <= hi_now;
 
       // pipelines
@@ -447,9 +473,9 @@ module rgl_rx_sequencer #(
         nak_ptr_reg <= nak_ptr_now;
         nak_ptr_behind_reg <= nak_ptr_at_rel & rel_step;
       end
-      if (hold && (seq_dist > nak_lim_dist || nak_lim_behind_reg)) begin
+      if (hold && (seq_less(nak_lim_dist, seq_dist) || nak_lim_behind_reg)) begin
         nak_lim_reg <= seq;
-        nak_lim_behind_reg <= (seq_dist == {SEQ_W{1'b0}}) & rel_step;
+        nak_lim_behind_reg <= seq_at_rel & rel_step;
       end else if (bad_flit && nak_ptr_at_rel && nak_lim_at_rel && rel_missing) begin
         nak_lim_reg <= rel_one;
         nak_lim_behind_reg <= 1'b0;
@@ -471,7 +497,7 @@ module rgl_rx_sequencer #(
 
       // held-range runs
       run_reg <= run_next;
-      if (hold && seq_dist > hi_dist) begin
+      if (hold && seq_less(hi_dist, seq_dist)) begin
         top_valid_reg <= 1'b1;
         top_gap_reg   <= seq - 1'b1;
       end else if (hold && seq == top_gap_reg) begin
@@ -495,7 +521,7 @@ module rgl_rx_sequencer #(
   end
 
   always @(posedge clk) begin
-    if (hold) slot_seq_reg[slot] <= seq;
+    if (stash) slot_seq_reg[slot] <= seq;
     if (load_gbn) msg_reg <= nak_msg_gbn;
     else if (load_sel) msg_reg <= nak_msg_sel;
     else if (load_held) msg_reg <= held_msg;

@@ -12,6 +12,7 @@ prep -top rgl_rx_sequencer_formal
 
 [files]
 rtl/rgl_defs.vh rtl/rgl_defs.vh
+rtl/rgl_seq.vh rtl/rgl_seq.vh
 rtl/rgl_ram_1rw.v rtl/rgl_ram_1rw.v
 rtl/rgl_hold_buffer.v rtl/rgl_hold_buffer.v
 rtl/rgl_hold_beat_buffer.v rtl/rgl_hold_beat_buffer.v
