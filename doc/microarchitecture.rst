@@ -654,7 +654,10 @@ the corrected beats back into its beat registers. Beat 0 goes to its output
 register from its bank and beats 1 to 3 follow from the registers. When the
 payload words of corrected beat 0 are all zero and a later beat has one
 that is not, the FEC sets ``m_lead_valid`` in R2 with ``m_lead_index`` (*k*)
-and ``m_lead_data``, beat *k* read from its register. Only words 0 to 58
+and ``m_lead_data``, beat *k* read from its register. The test is made in R2
+on the corrected beat registers, not in R1 behind the correction, to keep it
+off the syndrome path, so ``m_lead_index`` and ``m_lead_data`` are defined
+only while ``m_lead_valid`` is high. Only words 0 to 58
 count, because words past the used-word count are zero by the placement
 rule, and words 59 to 63 of beat 3 hold the link payload, CRC and parity.
 Beat *k* leaves its register no earlier than the end of R2 + *k*, so the

@@ -5,9 +5,9 @@
 module rgl_rx_beat_crc_term #(
     parameter INTERLEAVE = 0
 ) (
-    input  wire [ 6:0] degree,  // of the corrected symbol in its interleave
-    input  wire [ 7:0] value,   // the correction
-    output wire [63:0] term     // to XOR into CRC(received) ^ received CRC field
+    input  wire [127:0] degree_hot,  // of the corrected symbol in its interleave, one-hot
+    input  wire [  7:0] value,       // the correction
+    output wire [ 63:0] term         // to XOR into CRC(received) ^ received CRC field
 );
 
   localparam CLASSES = `RGL_RS_INTERLEAVES;
@@ -66,13 +66,20 @@ module rgl_rx_beat_crc_term #(
   localparam [64*FOLDS_N-1:0] FOLDS = fold_table(FOLDS_N);
 
   // PRODUCT
-  wire [63:0] constant = POSITIONS[64*degree+:64];
+  // The degree comes one-hot from a register, so each constant bit is an OR of the entries
+  // that set it and no decode sits in this cycle.
+  reg [63:0] constant;
   reg [63+FOLDS_N:0] product;
   reg [63:0] folded;
+  integer entry;
   integer value_bit;
   integer fold;
 
   always @(*) begin
+    constant = 64'd0;
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (degree_hot[entry]) constant = constant | POSITIONS[64*entry+:64];
+    end
     product = {(64 + FOLDS_N) {1'b0}};
     for (value_bit = 0; value_bit < 8; value_bit = value_bit + 1) begin
       if (value[value_bit]) product = product ^ ({{FOLDS_N{1'b0}}, constant} << value_bit);

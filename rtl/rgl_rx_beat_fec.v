@@ -47,6 +47,7 @@ module rgl_rx_beat_fec #(
   localparam CLASSES = `RGL_RS_INTERLEAVES;
   localparam ORDER = 255;  // of alpha
   localparam DEGREE_W = 7;  // symbols per interleave below 128
+  localparam DEGREES_N = 1 << DEGREE_W;
 
   // BEAT GEOMETRY
   // Beat byte o of beat b is flit byte b * BEAT_BYTES + o, in interleave of that mod 3.
@@ -251,28 +252,29 @@ module rgl_rx_beat_fec #(
   // CORRECTION, R1
   // One bank of compares per beat corrects all four beats in R1, beats 0 to 2 from their
   // registers and beat 3 as it comes, from the syndromes as they complete. For class r of
-  // beat b the bank takes alpha^D S0, S1 and S0 of its interleave, D the degree of the class's
-  // last byte in the beat.
+  // beat b the bank takes S1 and S0 of its interleave and D, the degree of the class's last
+  // byte in the beat.
   generate
     for (gb = 0; gb < BEATS; gb = gb + 1) begin : g_correct
-      wire [23:0] scaled;
+      localparam integer D0 = last_degree(gb, 0);
+      localparam integer D1 = last_degree(gb, 1);
+      localparam integer D2 = last_degree(gb, 2);
+      localparam [23:0] DEGREES = {D2[7:0], D1[7:0], D0[7:0]};
       wire [23:0] syndrome1;
       wire [23:0] value;
       for (r = 0; r < CLASSES; r = r + 1) begin : g_class
         localparam J = interleave_of(gb, r);
-        localparam [63:0] SCALE = gf_const_matrix(gf_alpha_pow(last_degree(gb, r)));
-        assign scaled[8*r+7:8*r] = gf_apply(SCALE, s0_final[8*J+7:8*J]);
         assign syndrome1[8*r+7:8*r] = s1_final[8*J+7:8*J];
         assign value[8*r+7:8*r] = s0_final[8*J+7:8*J];
       end
 
       rgl_rs_beat_correct #(
-          .CHUNK(BEAT_BYTES),
-          .FIRST(0),
-          .BYTES(BEAT_BYTES)
+          .CHUNK  (BEAT_BYTES),
+          .FIRST  (0),
+          .BYTES  (BEAT_BYTES),
+          .DEGREES(DEGREES)
       ) u_correct (
           .data     (gb == BEATS - 1 ? s_beat_data : stored[BEAT_BITS*gb+:BEAT_BITS]),
-          .scaled   (scaled),
           .syndrome1(syndrome1),
           .value    (value),
           .fixed    (fixed[BEAT_BITS*gb+:BEAT_BITS])
@@ -281,63 +283,54 @@ module rgl_rx_beat_fec #(
   endgenerate
 
   // The link payload is corrected by compares of its own, for the used-word count in R2.
-  wire [23:0] lp_scaled;
+  localparam integer LP_D0 = last_degree(BEATS - 1, 0);
+  localparam integer LP_D1 = last_degree(BEATS - 1, 1);
+  localparam integer LP_D2 = last_degree(BEATS - 1, 2);
+  localparam [23:0] LP_DEGREES = {LP_D2[7:0], LP_D1[7:0], LP_D0[7:0]};
   wire [23:0] lp_syndrome1;
   wire [23:0] lp_value;
 
   generate
     for (r = 0; r < CLASSES; r = r + 1) begin : g_lp_class
       localparam JL = interleave_of(BEATS - 1, r);
-      localparam [63:0] SCALEL = gf_const_matrix(gf_alpha_pow(last_degree(BEATS - 1, r)));
-      assign lp_scaled[8*r+7:8*r] = gf_apply(SCALEL, s0_final[8*JL+7:8*JL]);
       assign lp_syndrome1[8*r+7:8*r] = s1_final[8*JL+7:8*JL];
       assign lp_value[8*r+7:8*r] = s0_final[8*JL+7:8*JL];
     end
   endgenerate
 
   rgl_rs_beat_correct #(
-      .CHUNK(BEAT_BYTES),
-      .FIRST(LP_OFFSET),
-      .BYTES(LP_BYTES)
+      .CHUNK  (BEAT_BYTES),
+      .FIRST  (LP_OFFSET),
+      .BYTES  (LP_BYTES),
+      .DEGREES(LP_DEGREES)
   ) u_correct_lp (
       .data     (s_beat_data[8*LP_OFFSET+:`RGL_LP_W]),
-      .scaled   (lp_scaled),
       .syndrome1(lp_syndrome1),
       .value    (lp_value),
       .fixed    (lp_fixed)
   );
 
-  // LEAD BEAT, R1
-  // Words past the used-word count are zero, so only the payload words are tested, not the
-  // link payload, CRC and parity of beat 3.
+  // LEAD BEAT, R2
+  // The corrected beats are all in the store in R2, so the lead is found there and not
+  // behind the correction in R1. Words past the used-word count are zero, so only the
+  // payload words are tested, not the link payload, CRC and parity of beat 3.
   localparam LAST_PAY_BITS = 32 * `RGL_PAY_WORDS - 8 * LAST_BASE;
+  reg valid_r2_reg;
 
   wire [BEATS-1:0] payload_set;
   generate
     for (gb = 0; gb < BEATS; gb = gb + 1) begin : g_zero
       localparam PAY_BITS = (gb == BEATS - 1) ? LAST_PAY_BITS : BEAT_BITS;
-      assign payload_set[gb] = |fixed[BEAT_BITS*gb+:PAY_BITS];
+      assign payload_set[gb] = |stored[BEAT_BITS*gb+:PAY_BITS];
     end
   endgenerate
 
   wire lead = ~payload_set[0] & |payload_set[BEATS-1:1];
   wire [1:0] lead_index = payload_set[1] ? 2'd1 : (payload_set[2] ? 2'd2 : 2'd3);
 
-  reg lead_valid_reg;
-  reg [1:0] lead_index_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) lead_valid_reg <= 1'b0;
-    else lead_valid_reg <= flit_end & lead;
-  end
-
-  always @(posedge clk) begin
-    if (flit_end) lead_index_reg <= lead_index;
-  end
-
-  assign m_lead_valid = lead_valid_reg;
-  assign m_lead_index = lead_index_reg;
-  assign m_lead_data  = stored[BEAT_BITS*lead_index_reg+:BEAT_BITS];
+  assign m_lead_valid = valid_r2_reg & lead;
+  assign m_lead_index = lead_index;
+  assign m_lead_data  = stored[BEAT_BITS*lead_index+:BEAT_BITS];
 
   // IN-ORDER BEATS, R2 TO R5
   // Beat 0 is registered from its correction in R1, the later beats from the corrected store.
@@ -381,10 +374,11 @@ module rgl_rx_beat_fec #(
   // LOCATE, R2
   // alpha^k = S1 / S0 through the log table. An interleave is uncorrectable when exactly
   // one syndrome is zero or when k falls outside the shortened code.
-  reg valid_r2_reg;
   wire [CLASSES-1:0] fix_r2;
   wire [CLASSES-1:0] bad_r2;
   wire [DEGREE_W*CLASSES-1:0] degree_r2;
+  reg [DEGREES_N*CLASSES-1:0] degree_hot_r2;
+  integer entry;  // one-hot entry of the three interleaves
 
   generate
     for (j = 0; j < CLASSES; j = j + 1) begin : g_locate
@@ -407,17 +401,25 @@ module rgl_rx_beat_fec #(
     end
   endgenerate
 
+  always @(*) begin
+    for (entry = 0; entry < DEGREES_N * CLASSES; entry = entry + 1) begin
+      degree_hot_r2[entry] = degree_r2[DEGREE_W*(entry>>DEGREE_W)+:DEGREE_W] ==
+          entry[DEGREE_W-1:0];
+    end
+  end
+
   // R3 REGISTERS
-  reg [DEGREE_W*CLASSES-1:0] degree_reg;
+  // The degree is kept one-hot for the CRC term's table.
+  reg [DEGREES_N*CLASSES-1:0] degree_hot_reg;
   reg [CLASSES-1:0] fix_reg;
   reg bad_r3_reg;
   reg valid_r3_reg;
 
   always @(posedge clk) begin
     if (valid_r2_reg) begin
-      degree_reg <= degree_r2;
-      fix_reg    <= fix_r2;
-      bad_r3_reg <= |bad_r2;
+      degree_hot_reg <= degree_hot_r2;
+      fix_reg        <= fix_r2;
+      bad_r3_reg     <= |bad_r2;
     end
   end
 
@@ -440,7 +442,7 @@ module rgl_rx_beat_fec #(
       rgl_rx_beat_crc_term #(
           .INTERLEAVE(j)
       ) u_term (
-          .degree(degree_reg[DEGREE_W*j+DEGREE_W-1:DEGREE_W*j]),
+          .degree_hot(degree_hot_reg[DEGREES_N*j+:DEGREES_N]),
           .value ({8{fix_reg[j]}} & s0_reg[8*j+7:8*j]),
           .term  (terms[64*j+63:64*j])
       );
