@@ -123,8 +123,12 @@ module rgl_rx_sequencer #(
   wire deliver_now = fresh & seq_at_rel & shown_r4_reg & ~busy;
   wire far = seq_dist >= SLOTS_SEQ;
   // one past the highest held number, the release pointer when none is held
-  wire [SEQ_W-1:0] hi_raw = seq_minus(hi_reg, rel_reg);
-  wire none_held = (held_reg == {(SEQ_W + 1) {1'b0}}) | hi_raw[SEQ_W-1];
+  // hi_reg - rel_reg and the test on it are kept in registers, so that the
+  // hold decision starts from them and not from a subtract
+  reg [SEQ_W-1:0] hi_raw_reg;
+  reg none_held_reg;
+  wire [SEQ_W-1:0] hi_raw = hi_raw_reg;
+  wire none_held = none_held_reg;
   wire [SEQ_W-1:0] hi_dist = none_held ? {SEQ_W{1'b0}} : hi_raw;
   wire [SEQ_W-1:0] hi_now = none_held ? rel_reg : hi_reg;
   wire [SEQ_W:0] free_slots = SLOTS_COUNT - held_reg;
@@ -320,6 +324,26 @@ module rgl_rx_sequencer #(
     else rel_held_reg <= rel_step ? rel_held_step : rel_held_stay;
   end
 
+  // HIGHEST HELD NUMBER, DISTANCE AHEAD
+  // hi_reg - rel_reg after this cycle, for each outcome of the late hold and
+  // release step
+  wire hi_take = hold & ~seq_below_hi;
+  wire [SEQ_W-1:0] hi_dist_less = hi_dist - 1'b1;
+  wire [SEQ_W-1:0] seq_dist_more = seq_dist + 1'b1;
+  wire [SEQ_W-1:0] hi_raw_next = hi_take ? (rel_step ? seq_dist : seq_dist_more) :
+      (rel_step ? hi_dist_less : hi_dist);
+  wire [SEQ_W:0] held_next = hold ? held_up : held_down;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      hi_raw_reg <= {SEQ_W{1'b0}};
+      none_held_reg <= 1'b1;
+    end else begin
+      hi_raw_reg <= hi_raw_next;
+      none_held_reg <= (held_next == {(SEQ_W + 1) {1'b0}}) | hi_raw_next[SEQ_W-1];
+    end
+  end
+
   // Both nak pointers trail the release pointer by at most one number, so
   // falling behind is kept in a flag set when the release pointer steps
   // past them. No subtract or add of the release pointer reaches them.
@@ -449,8 +473,8 @@ module rgl_rx_sequencer #(
       // slots
       if (rd_issue) slot_valid_reg[rel_slot] <= 1'b0;
       if (hold) slot_valid_reg[slot] <= 1'b1;
-      held_reg <= hold ? held_up : held_down;
-      if (hold && !seq_below_hi) hi_reg <= seq + 1'b1;
+      held_reg <= held_next;
+      if (hi_take) hi_reg <= seq + 1'b1;
       else hi_reg <= hi_now;
 
       // pipelines
