@@ -140,11 +140,16 @@ module rgl_replay #(
 
   wire [SEQ_W-1:0] span = seq_minus(next_reg, base_reg);
   wire [SEQ_W-1:0] ack_dist = seq_minus(lp_ack, base_reg);
-  wire ack_ok = lp_use & ~seq_less(span, ack_dist);
-  wire ack_progress = ack_ok & (ack_dist != {SEQ_W{1'b0}});
+  // The decisions test the ack without its distance from base_reg, which the free masks of
+  // every row load. The span stays below half the sequence space, so an ack within it is
+  // one that next_reg is no more than the span ahead of, and two numbers within it are
+  // ordered by the sign of their difference.
+  wire [SEQ_W-1:0] ack_ahead = seq_minus(next_reg, lp_ack);
+  wire ack_ok = lp_use & ~seq_less(span, ack_ahead);
+  wire ack_progress = ack_ok & (lp_ack != base_reg);
   wire [SEQ_W-1:0] nak_dist = seq_minus(nak_seq, base_reg);
   // the flit's own ack is applied first, so a nak below it is ignored
-  wire nak_inside = seq_less(nak_dist, span) & ~(ack_ok & seq_less(nak_dist, ack_dist));
+  wire nak_inside = seq_less(nak_dist, span) & ~(ack_ok & seq_before(nak_seq, lp_ack));
   wire [SEQ_W-1:0] held_low_dist = seq_minus(held_missing, base_reg);
   wire [SEQ_W-1:0] held_high_dist = seq_minus(held_high, base_reg);
   wire held_ok = msg_held & seq_less(held_high_dist, span) & seq_less(held_low_dist, held_high_dist);
@@ -185,7 +190,7 @@ module rgl_replay #(
   // A copy is made only from the head's row, which then holds queue_head_seq, so the row's
   // free test is made on that number directly.
   wire [SEQ_W-1:0] head_dist = seq_minus(queue_head_seq, base_reg);
-  wire head_free = (ack_ok & seq_less(head_dist, ack_dist)) |
+  wire head_free = (ack_ok & seq_before(queue_head_seq, lp_ack)) |
       (held_ok & seq_less(held_low_dist, head_dist) & ~seq_less(held_high_dist, head_dist));
   // an ack can pass the go-back-N pointer, which then resumes at the oldest
   // unacknowledged flit
