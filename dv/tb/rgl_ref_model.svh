@@ -64,11 +64,16 @@ class rgl_ref_model;
 
   // REPLAY TRACKING, per direction
   localparam int HOLD_SLOTS = TB_ROWS;
-  // Held flits leave at one per cycle from the arrival of the missing one, and
-  // a flit that arrives while they leave queues behind them. A flit that
-  // arrives within this many cycles of the end of that backlog may still meet
-  // a pending release in the block, so it is not taken as delivered on arrival.
+  // Held flits leave from the arrival of the missing one at up to one per
+  // cycle, and a flit that arrives while they leave queues behind them. The
+  // release keeps at least the flit rate of full width, or the backlog that
+  // the specification has settle after a replay on a saturated link would
+  // grow, so the backlog is taken to end at that slower rate (one flit per
+  // cycle on the large build). A flit that arrives by then, or within this
+  // many cycles after, may still meet a pending release in the block, so it
+  // is not taken as delivered on arrival.
   localparam int RELEASE_MARGIN = 6;
+  localparam int RELEASE_CYCLES = 16 / TB_LANES;  // per flit at the slower rate
   bit [1887:0] fi_pay[2][TB_SEQ_MOD];
   bit [5:0] fi_count[2][TB_SEQ_MOD];
   bit fi_sent[2][TB_SEQ_MOD];
@@ -1076,8 +1081,8 @@ class rgl_ref_model;
       end
       // end of the release backlog at one flit per cycle
       if (k > 0 || !on_arrival)
-        rx_release_until[d] = (rx_release_until[d] > cyc ? rx_release_until[d] : cyc) + k +
-            (on_arrival ? 0 : 1);
+        rx_release_until[d] = (rx_release_until[d] > cyc ? rx_release_until[d] : cyc) +
+            (k + (on_arrival ? 0 : 1)) * RELEASE_CYCLES;
       return;
     end
     if (dst >= `RGL_SEQ_HALF || rx_held[d][s]) begin
