@@ -120,13 +120,18 @@ endclass
 
 // EVENT TRACKER
 // Fed once per cycle with the port values of both instances as sampled at the
-// rising edge. Events are logged by instance, counter index and cycle. The
-// sender side is followed as the specification states it: acknowledgements,
-// held ranges and naks take effect in R4, a slot's decision is in its first
-// share cycle (T4 - 3). Effects are applied LAG cycles late, in cycle order,
-// so that every effect of a cycle is known when the cycle is applied. An
-// event whose count the specification leaves open (an effect within a
+// rising edge. Events are logged by instance, counter index and cycle, a
+// flit's events in the cycle of its last beat. The sender side is followed as
+// the specification states it: acknowledgements, held ranges and naks take
+// effect in R4, a slot's decision is in its first share cycle (the first
+// beat less TB_SHARE_LAG). Effects are applied LAG cycles late, in cycle
+// order, so that every effect of a cycle is known when the cycle is applied.
+// An event whose count the specification leaves open (an effect within a
 // cycle or two of another that decides it) is logged as uncertain.
+// Received flits are framed by a receive watch of the tracker's own, as each
+// block frames its phy_rx beats. Transmitted flits are framed at full width,
+// which the register tests keep: beat 0 after reset and at the first beat
+// after phy_ready rises.
 typedef struct {
   int kind;  // 0 ack, 1 held range, 2 nak, 3 new flit, 4 resend
   int a;
@@ -140,10 +145,14 @@ class rgl_reg_tracker;
   localparam int EF_NAK = 2;
   localparam int EF_NEW = 3;
   localparam int EF_RESEND = 4;
-  localparam int SENT_DEPTH = 256;
 
-  phy_vec_t sent[2][SENT_DEPTH];  // beats on phy_tx by cycle
-  longint sent_cyc[2][SENT_DEPTH];
+  // FRAMING
+  rgl_rx_watch rxw;
+  int tx_nb[2];  // next beat of the flit on phy_tx
+  bit tx_restart[2];
+  longint tx_first[2];
+  flit_t tx_asm[2];
+  bit nop_beat[2][longint];  // cycles whose beat on phy_tx is part of a NOP flit
   int delay[2];  // channel delay towards instance i, set by the monitor
 
   longint ev[2][`RGL_COUNTERS][$];
@@ -216,9 +225,15 @@ class rgl_reg_tracker;
     return 1;
   endfunction
 
-  // every flit of instance i on phy_tx in [from, to] is a NOP
+  function new();
+    rxw = new();
+    rxw.predict = 0;
+  endfunction
+
+  // every cycle of [from, to] carries a beat of a NOP flit of instance i
   function bit nop_run(int i, longint from, longint to);
-    return count(i, `RGL_CNT_TX_NOPS, from, to) == to - from + 1;
+    for (longint c = from; c <= to; c++) if (!nop_beat[i].exists(c)) return 0;
+    return 1;
   endfunction
 
   function void sender_reset(int i);
@@ -246,10 +261,17 @@ class rgl_reg_tracker;
     eff[i][c].push_back(e);
   endfunction
 
-  // OBSERVATION OF CYCLE n
-  function void observe(longint n, bit rst_n[2], bit tx_valid[2], const ref phy_vec_t tx_data[2],
-                        input bit rx_valid[2], const ref phy_vec_t rx_data[2],
-                        input bit retrain[2]);
+  // OBSERVATION OF CYCLE n; sent_w and sent_b are the framing in which the
+  // partner sent the beat on phy_rx
+  function void observe(longint n, bit rst_n[2], bit ready[2], bit tx_valid[2],
+                        const ref phy_vec_t tx_data[2], input bit rx_valid[2],
+                        const ref phy_vec_t rx_data[2], input bit retrain[2], input int sent_w[2],
+                        input int sent_b[2]);
+    for (int i = 0; i < 2; i++) begin
+      rxw.flit_done[i] = 0;
+      rxw.observe(i, n, rst_n[i], ready[i], rx_valid[i], rx_data[i], retrain[i], tx_valid[i],
+                  tx_data[i], '0, sent_w[i], sent_b[i], delay[i], active[i]);
+    end
     for (int i = 0; i < 2; i++) begin
       if (!rst_n[i]) begin
         if (!in_reset[i]) begin
@@ -260,6 +282,8 @@ class rgl_reg_tracker;
           last_epoch[i] = -1;
           answer_at[i]  = -1;
         end
+        tx_nb[i] = 0;
+        tx_restart[i] = 1;
         continue;
       end
       if (in_reset[i]) begin
@@ -275,31 +299,34 @@ class rgl_reg_tracker;
           activity.push_back(n);
         end
       end
-      if (tx_valid[i]) observe_tx(i, n, tx_data[i]);
-      if (rx_valid[i]) observe_rx(i, n, rx_data[i]);
+      if (!ready[i]) tx_restart[i] = 1;
+      if (tx_valid[i]) tx_beat(i, n, tx_data[i], ready[i]);
+      if (rxw.flit_done[i])
+        observe_rx(i, n, rxw.flit_f[i], rxw.flit_good[i], rxw.flit_ncorr[i]);
     end
     apply_upto(n - LAG);
   endfunction
 
-  // link payload of a flit on phy_tx at x16 (flit byte j on lane j mod 16,
-  // lane byte j / 16)
-  static function bit [47:0] beat_lp_bits(const ref phy_vec_t p);
-    bit [47:0] v;
-    for (int j = 0; j < 6; j++) v[8*j+:8] = p[128*((`RGL_LP_BYTE+j)%16)+8*((`RGL_LP_BYTE+j)/16)+:8];
-    return v;
+  function void tx_beat(int i, longint n, const ref phy_vec_t p, input bit ready);
+    if (tx_restart[i] && ready) begin
+      tx_restart[i] = 0;
+      tx_nb[i] = 0;
+    end
+    if (tx_nb[i] == 0) begin
+      tx_first[i] = n;
+      tx_asm[i]   = '0;
+    end
+    rgl_flit_codec::beat_to_flit(tx_asm[i], p, TB_LANES, tx_nb[i]);
+    tx_nb[i]++;
+    if (tx_nb[i] < tb_beats_of(0)) return;
+    tx_nb[i] = 0;
+    observe_tx(i, n, tx_first[i], tx_asm[i]);
   endfunction
 
-  static function rgl_lp_t beat_lp(const ref phy_vec_t p);
-    flit_t f;
-    f[8*`RGL_LP_BYTE+:48] = beat_lp_bits(p);
-    return rgl_flit_codec::lp(f);
-  endfunction
-
-  function void observe_tx(int i, longint n, const ref phy_vec_t p);
+  // a flit on phy_tx, first beat in cycle first, last in n
+  function void observe_tx(int i, longint n, longint first, const ref flit_t f);
     rgl_lp_t lp;
-    sent[i][n%SENT_DEPTH] = p;
-    sent_cyc[i][n%SENT_DEPTH] = n;
-    lp = beat_lp(p);
+    lp = rgl_flit_codec::lp(f);
     if (lp.count == `RGL_COUNT_INIT) begin
       if (active[i]) begin
         active[i] = 0;
@@ -357,14 +384,16 @@ class rgl_reg_tracker;
       last_epoch[i] = epoch[i];
       sender_reset(i);
     end
-    if (lp.count == 0) log(i, `RGL_CNT_TX_NOPS, n);
-    else begin
+    if (lp.count == 0) begin
+      log(i, `RGL_CNT_TX_NOPS, n);
+      for (longint c = first; c <= n; c++) nop_beat[i][c] = 1;
+    end else begin
       log(i, `RGL_CNT_TX_FLITS, n);
       activity.push_back(n);
       if (lp.seq == seen_next[i]) begin
         seen_next[i] = (seen_next[i] + 1) % TB_SEQ_MOD;
-        add_effect(i, n - 3, EF_NEW, lp.seq);
-      end else add_effect(i, n - 3, EF_RESEND, lp.seq);
+        add_effect(i, first - TB_SHARE_LAG, EF_NEW, lp.seq);
+      end else add_effect(i, first - TB_SHARE_LAG, EF_RESEND, lp.seq);
     end
     if (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK) begin
       log(i, `RGL_CNT_NAK_SENT, n);
@@ -373,23 +402,11 @@ class rgl_reg_tracker;
     end
   endfunction
 
-  function void observe_rx(int i, longint n, const ref phy_vec_t p);
-    flit_t f;
+  // a flit on phy_rx, framed by the receiver, last beat in cycle n (R0);
+  // f is corrected when good
+  function void observe_rx(int i, longint n, const ref flit_t f, input bit good, input int ncorr);
     rgl_lp_t lp;
-    int ncorr;
-    bit good;
     bit init_msg;
-    // a beat that left the partner delay[i] cycles ago and arrives unchanged
-    // needs no decoding
-    if (sent_cyc[1-i][(n-delay[i])%SENT_DEPTH] == n - delay[i] &&
-        sent[1-i][(n-delay[i])%SENT_DEPTH] == p) begin
-      good = 1;
-      ncorr = 0;
-      f[8*`RGL_LP_BYTE+:48] = beat_lp_bits(p);
-    end else begin
-      f = rgl_flit_codec::destripe(p);
-      good = rgl_flit_codec::decode(f, ncorr);
-    end
     if (!good) begin
       log(i, `RGL_CNT_BAD, n);
       activity.push_back(n);

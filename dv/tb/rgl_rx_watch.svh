@@ -24,6 +24,14 @@ class rgl_rx_watch;
   int good[2];
   int max_run[2];
   int missed[2];  // predicted pulses not seen
+  bit predict = 1;  // 0: frame and judge flits only, predict no retrain
+
+  // LAST FLIT FRAMED, by receiving instance, for a caller that follows
+  // every flit: set in the cycle of its last beat, corrected when good
+  bit flit_done[2];
+  flit_t flit_f[2];
+  bit flit_good[2];
+  int flit_ncorr[2];
 
   // RECEIVE FRAMING
   bit restart[2];
@@ -164,11 +172,16 @@ class rgl_rx_watch;
     bit ok;
     rgl_lp_t lp;
     // a flit that arrived as it was sent is good without decoding
+    ncorr = 0;
     if (asm_sent[i]) ok = 1;
     else begin
       ok = rgl_flit_codec::decode(asm_f[i], ncorr);
       out_of_step[i]++;
     end
+    flit_done[i] = 1;
+    flit_f[i] = asm_f[i];
+    flit_good[i] = ok;
+    flit_ncorr[i] = ncorr;
     lp = rgl_flit_codec::lp(asm_f[i]);
     // a reserved used-word count is treated as a bad flit
     if (ok && lp.count > TB_PAY_WORDS && lp.count != `RGL_COUNT_INIT) ok = 0;
@@ -176,7 +189,7 @@ class rgl_rx_watch;
       bad[i]++;
       run[i]++;
       if (run[i] > max_run[i]) max_run[i] = run[i];
-      if (limit[i] != 0 && run[i] >= limit[i]) begin
+      if (predict && limit[i] != 0 && run[i] >= limit[i]) begin
         if (run_unsure[i] || !framing_known[i]) pred_unsure[i].push_back(n + 5);
         else begin
           pred[i].push_back(n + 5);

@@ -13,7 +13,7 @@ package rgl_tb_pkg;
   `include "rgl_apb_master.svh"
   `include "rgl_ref_model.svh"
   `include "rgl_env.svh"
-  `include "rgl_reg_model.svh"
   `include "rgl_rx_watch.svh"
+  `include "rgl_reg_model.svh"
   `include "rgl_tests.svh"
 endpackage

@@ -42,8 +42,6 @@ int rg_windows;
 
 task rg_start();
   if (rg_on) return;
-  // the tracker reads one flit per beat
-  if (TB_LANES != 16) finish("the register tests need the large build (one flit per beat)");
   rg_on = 1;
   rg_map = new();
   rg_trk = new();
@@ -66,13 +64,17 @@ endfunction
 
 // PORT MONITOR, rising edge
 task rg_monitor();
-  bit rst[2], txv[2], rxv[2], rt[2];
+  bit rst[2], rdy[2], txv[2], rxv[2], rt[2];
   phy_vec_t txd[2], rxd[2];
+  int sent_w[2], sent_b[2];
   forever begin
     @(posedge vif[0].clk);
     rg_cyc = now;
     for (int i = 0; i < 2; i++) begin
       rst[i] = vif[i].rst_n === 1'b1;
+      rdy[i] = vif[i].phy_ready === 1'b1;
+      sent_w[i] = phy.rx_w[i];
+      sent_b[i] = phy.rx_b[i];
       txv[i] = rst[i] && vif[i].phy_tx_valid === 1'b1;
       txd[i] = vif[i].phy_tx_data;
       rxv[i] = rst[i] && vif[i].phy_rx_valid === 1'b1;
@@ -97,13 +99,14 @@ task rg_monitor();
     end
     rg_trk.delay[0] = phy.ch[1].delay;
     rg_trk.delay[1] = phy.ch[0].delay;
-    rg_trk.observe(now, rst, txv, txd, rxv, rxd, rt);
+    rg_trk.observe(now, rst, rdy, txv, txd, rxv, rxd, rt, sent_w, sent_b);
   end
 endtask
 
-// FLIT HOOK, falling edge: phy_tx holds the beat of the next rising edge
+// FLIT HOOK, falling edge: phy_tx holds the beat of the next rising edge.
+// A flit is judged and rewritten at its last beat, which holds the link
+// payload, the CRC and the parity, so the earlier beats stand as sent.
 task rg_hook();
-  phy_vec_t p;
   flit_t f;
   rgl_lp_t lp;
   bit [47:0] v;
@@ -133,8 +136,7 @@ task rg_hook();
       end
       if (vif[i].rst_n !== 1'b1 || vif[i].phy_tx_valid !== 1'b1 || !phy.ready) continue;
       if (rg_rw_left[i] == 0 && rg_credit_loss_pm[i] == 0) continue;
-      p  = vif[i].phy_tx_data;
-      f  = rgl_flit_codec::destripe(p);
+      if (!peek_tx_flit(i, f)) continue;
       lp = rgl_flit_codec::lp(f);
       if (lp.count > TB_PAY_WORDS) continue;
       if (rg_rw_left[i] > 0 && lp.count == 0 && (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CREDIT ||
@@ -144,7 +146,7 @@ task rg_hook();
         else v[5:0] = 6'(60 + rg_rw_done[i] % 3);
         f[1888+:48] = v;
         f = rgl_flit_codec::protect(f);
-        rg_pend_data[i] = rgl_flit_codec::stripe(f);
+        rg_pend_data[i] = rgl_flit_codec::flit_to_beat(f, model.tx_w[i], model.tx_b[i]);
         rg_pend_state[i] = phy.ch[i].tx_prev;
         rg_pend_cyc[i] = rg_cyc + 1;
         rg_pend[i] = 1;
@@ -377,8 +379,17 @@ task rg_close_window(int i, string what);
             ));
         continue;
       end
+      // The cycle in which a NOP is counted is the design's, so the count
+      // is taken over the window shifted by up to 12 cycles either way. At
+      // one flit per cycle every shift gives the same count.
       lo = rg_trk.count(i, k, w, r - 1);
       hi = lo;
+      for (int sh = -12; sh <= 12; sh++) begin
+        int c;
+        c  = rg_trk.count(i, k, w + sh, r - 1 + sh);
+        lo = c < lo ? c : lo;
+        hi = c > hi ? c : hi;
+      end
     end else begin
       if (!rg_trk.quiet(w - 32, w + 32) || !rg_trk.quiet(r - 32, r + 32)) begin
         rgl_report::error($sformatf(
@@ -487,10 +498,12 @@ task rg_close_windows(string what);
   rg_close_window(1, what);
 endtask
 
-// the next beat of instance d on phy_tx is made uncorrectable; returns its
-// arrival cycle at the partner
+// the flit of instance d whose last beat is next on phy_tx is made
+// uncorrectable in that beat; returns the arrival cycle of that beat at the
+// partner (R0)
 task rg_inject_bad(int d, output longint r0);
   @(negedge vif[0].clk);
+  while (model.tx_b[d] != 16 / model.tx_w[d] - 1) @(negedge vif[0].clk);
   phy.ch[d].uncorrectable_flits(1);
   r0 = rg_cyc + 1 + phy.ch[d].delay;
 endtask
@@ -580,10 +593,11 @@ task test_regs_map();
   // UNMAPPED ADDRESSES
   for (int w = 0; w < 'h150; w += 4) if (rg_map.find(12'(w)) < 0) unmapped.push_back(12'(w));
   for (int n = 0; n < 24; n++) unmapped.push_back(12'($urandom_range('h150, 'hfff)));
-  // TX_NOPS counts every cycle of the idle link, so a write that aliased to
+  // TX_NOPS counts every flit of the idle link, so a write that aliased to
   // it would show as a drop
   for (int i = 0; i < 2; i++) rg_rd(i, rg_map.cnt_addr(`RGL_CNT_TX_NOPS), nops[i]);
-  rg_check(nops[0] > 1000 && nops[1] > 1000, "TX_NOPS did not count the idle link");
+  rg_check(nops[0] > 1000 / tb_beats_of(0) && nops[1] > 1000 / tb_beats_of(0),
+           "TX_NOPS did not count the idle link");
   for (int i = 0; i < 2; i++)
     foreach (unmapped[u]) begin
       rg_read(i, unmapped[u], v, 1, c);
@@ -852,7 +866,8 @@ task test_regs_retrain();
   rg_wr(0, `RGL_REG_REPLAY_LIMIT, 2);
   rg_wr(0, `RGL_REG_BAD_LIMIT, 0);
   src[0].enable = 1;
-  wait_cycles(50);
+  // acknowledgements of A's new flits come back before the blackout
+  wait_cycles(50 * tb_beats_of(0));
   t_black = now;
   phy.ch[1].uncorrectable_flits(700);
   wait_cycles(900);
@@ -862,8 +877,8 @@ task test_regs_retrain();
   rg_wr(0, `RGL_REG_REPLAY_LIMIT, `RGL_DEF_REPLAY_LIMIT);
   rg_wr(0, `RGL_REG_BAD_LIMIT, `RGL_DEF_BAD_LIMIT);
   rg_check(rg_trk.predicted_retrains[0] >= 1, "case not reached: the replay limit was not reached");
-  rg_check(bl_watch.max_run[0] >= 200, $sformatf(
-           "case not reached: longest run of bad flits at A %0d, 200 or more intended",
+  rg_check(bl_watch.max_run[0] * tb_beats_of(0) >= 200, $sformatf(
+           "case not reached: longest run of bad flits at A %0d, 200 cycles of them or more intended",
            bl_watch.max_run[0]
            ));
   rg_check(bl_watch.predicted(0, t_black, now, 0) == 0 && bl_watch.predicted(1, t_black, now, 0
