@@ -89,6 +89,7 @@ class rgl_channel;
   // framing of the beat returned by the last pull
   int rx_w = TB_LANES;
   int rx_b;
+  longint pulled_upto = -1;  // last cycle pulled; older beats have left the line
   bit [9:0] last_ack;
   int tgt_hits;
   int tgt_hit_seq = -1;  // sequence number of the last payload flit hit
@@ -198,6 +199,15 @@ class rgl_channel;
     prev = ((sym << 2) & step_mask[0]) | spread(rx_prev, 0);
     for (int l = 0; l < TB_LANES; l++) rx_prev[l] = sym[128*l+126+:2];
     return gray_map(add4(sym, neg4(prev)));
+  endfunction
+
+  // beats in the line that have not reached the receiver yet
+  function int in_flight();
+    int n;
+    n = 0;
+    for (int i = 0; i < DEPTH; i++)
+    if (line_valid[i] && line_cycle[i] + delay > pulled_upto) n++;
+    return n;
   endfunction
 
   // everything in the line is lost (retraining); a pending delay change applies
@@ -557,6 +567,7 @@ class rgl_channel;
     slot  = int'((cyc - delay) % DEPTH);
     valid = 0;
     data  = '0;
+    pulled_upto = cyc;
     if (cyc - delay < 0) return;
     if (!line_valid[slot] || line_cycle[slot] != cyc - delay) return;
     valid = 1;

@@ -30,19 +30,40 @@ task cv_quiet(int limit);
 endtask
 
 // phy_link_up of instance i low for k cycles; with flush the lost link
-// carries nothing
+// carries nothing. Each direction then loses a whole number of flits, so
+// that its receiver stays in step: a flit of several beats goes on losing
+// beats for up to its beat count less one more cycles with phy_link_up low.
 task cv_link_lost(int i, int k, bit flush = 1);
+  int lost[2], bpf[2], n;
   phy.set_link_up(i, 0);
   rgl_report::info($sformatf("phy_link_up of %s falls for %0d cycles", rgl_ref_model::inst(i), k));
-  for (int n = 0; n < k; n++) begin
+  for (int d = 0; d < 2; d++) begin
+    lost[d] = 0;
+    bpf[d]  = 16 / model.tx_w[d];
+  end
+  n = 0;
+  while (n < k || (flush && (lost[0] % bpf[0] != 0 || lost[1] % bpf[1] != 0))) begin
     @(negedge vif[0].clk);
-    if (flush) begin
-      phy.ch[0].flush();
-      phy.ch[1].flush();
-    end
+    if (flush)
+      for (int d = 0; d < 2; d++)
+      if (n < k || lost[d] % bpf[d] != 0) begin
+        lost[d] += phy.ch[d].in_flight();
+        phy.ch[d].flush();
+      end
+    n++;
+    if (n > k + 64) finish("cover tests: the lost beats did not come to whole flits");
   end
   phy.set_link_up(i, 1);
-  rgl_report::info($sformatf("phy_link_up of %s rises", rgl_ref_model::inst(i)));
+  rgl_report::info($sformatf(
+                   "phy_link_up of %s rises after %0d cycles%s",
+                   rgl_ref_model::inst(
+                       i
+                   ),
+                   n,
+                   flush ? $sformatf(
+                       ", %0d and %0d beats lost A to B and B to A", lost[0], lost[1]
+                   ) : ""
+                   ));
 endtask
 
 // LINK LOST DURING INIT
