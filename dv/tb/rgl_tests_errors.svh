@@ -656,9 +656,12 @@ task test_replay_limit_retrain();
   deadline = now + 4000;
   while (phy.requested_trainings == base_req && now < deadline) wait_cycles(1);
   err_expect(phy.requested_trainings == base_req + 1, "no retrain request within 4,000 cycles");
-  err_expect(bl_watch.max_run[1] >= 800, $sformatf(
-             "case not reached: longest run of bad flits at B %0d, 800 or more intended",
-             bl_watch.max_run[1]
+  // the replay limit takes REPLAY_LIMIT expiries of 200 cycles without
+  // progress, which B's run of bad flits must span
+  err_expect(bl_watch.max_run[1] * tb_beats_of(0) >= 200 * `RGL_DEF_REPLAY_LIMIT, $sformatf(
+             "case not reached: longest run of bad flits at B %0d, %0d cycles of them or more intended",
+             bl_watch.max_run[1],
+             200 * `RGL_DEF_REPLAY_LIMIT
              ));
   err_expect(bl_watch.predicted(0, t0, now, 0) == 0 && bl_watch.predicted(1, t0, now, 0) == 0,
              "a bad-flit retrain was predicted before the replay limit was reached");
