@@ -285,11 +285,47 @@ yet, and known means that it runs and fails for a listed known issue.
        least 2,000 new flits each way, every check on. The goodput against an
        error-free window is printed (no target).
      - passes
+   * - cover_init_link_lost
+     - ``phy_link_up`` of B falls while active and again while B is in init,
+       with the channel losing what it carries. Both ends come back without
+       a retrain request, each counts one link down, and every packet is
+       delivered once
+     - passes
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx
-       latency 7 and Rx latency 9 from the first beat
+       latency 7 and Rx latency 9 from the first beat. ``ring_drain_arrival``
+       and ``review_reset_idle`` fail on it (README, known issues)
      - known
+
+Sizing on the small build
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test takes its figures from the build's parameters, so that it reaches
+the same case on both builds with unchanged checks on the large build:
+
+* The register tracker frames both ends' flits as the blocks do (full width,
+  beat 0 after reset and at the first beat after ``phy_ready`` rises) and
+  logs a flit's events in the cycle of its last beat. The rewrite and
+  credit-loss hooks change a flit in its last beat, which holds the link
+  payload, the CRC and the parity.
+* The specification leaves the cycle in which ``TX_NOPS`` counts to the
+  design. With one NOP every four cycles the window's count then depends on
+  that cycle, so the count is accepted over the window shifted by up to 12
+  cycles each way. At one flit per cycle every shift gives the same count.
+* Uncorrectable flits are injected per beat, so a blackout keeps its length
+  in cycles. Runs of bad flits are judged in cycles (beats per flit times
+  flits): 200 cycles in ``regs_retrain`` and ``REPLAY_LIMIT`` times the
+  200-cycle replay timer in ``replay_limit_retrain``.
+* Held flits are released at up to one per cycle, and at least at the flit
+  rate of full width, or the backlog that settles after a replay on a
+  saturated link would grow. The reference model takes a backlog to end at
+  the slower rate, and an expected flit that arrives before then may go
+  through its hold slot (``HELD``) and has no fixed latency.
+* In ``cover_init_link_lost`` each direction loses a whole number of flits
+  while ``phy_link_up`` is low, so both receivers stay in step. A loss of
+  part of a flit puts them out of step, and the bad-flit limit then asks
+  for retraining as specified, which is the case of ``bad_limit_retrain``.
 
 Runs
 ----
