@@ -1,5 +1,9 @@
-lassign $argv lanes out_dir threads
+lassign $argv lanes out_dir threads top sdc
 if {$lanes eq ""} { set lanes 16 }
+# A unit can be synthesized alone, with its input and output budgets taken
+# from the SDC given (the block's by default), to iterate on its timing faster than the whole build.
+if {$top eq ""} { set top rgl_link }
+if {$sdc eq ""} { set sdc syn/rgl_link.sdc }
 if {$out_dir eq ""} { set out_dir build/synth }
 if {$threads eq ""} { set threads 1 }
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -17,30 +21,40 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # UNITS
 # Every unit that rgl_link instantiates stays a module of its own, with the
 # ports of its text, so that equivalence is proved module by module (equiv.sh).
-set top_file [open rtl/rgl_link.v]
-set top_text [read $top_file]
-close $top_file
+proc read_text {name} {
+  set text_file [open $name]
+  set text [read $text_file]
+  close $text_file
+  return $text
+}
+set top_text [read_text rtl/$top.v]
 set unit_modules {}
-foreach {match unit} [regexp -all -inline -line {^\s*(rgl_\w+)\s*#\(} $top_text] {
-  lappend unit_modules $unit
+if {$top eq "rgl_link"} {
+  foreach {match unit} [regexp -all -inline -line {^\s*(rgl_\w+)\s*#\(} $top_text] {
+    lappend unit_modules $unit
+  }
 }
 
 # The receive unpacker holds most of the cells and was still undecided after
-# 15 minutes as one equivalence job, so its parts stay modules too. The RAM
-# wrapper is flattened. Its parse differs by build, so each part is named by a
-# pattern that fits only that name (last letter as ?), which warns instead of
-# failing in the build that does not hold it.
-foreach unit {rgl_rx_unpacker} {
-  set unit_file [open rtl/$unit.v]
-  set unit_text [read $unit_file]
-  close $unit_file
-  foreach {match part} [regexp -all -inline -line {^\s*(rgl_\w+)\s+(?:#\(|u_\w+\s*\()} $unit_text] {
+# 15 minutes as one equivalence job, so its parts stay modules too, and so do
+# the stages of the large build's parse. The RAM wrapper is flattened. The
+# parse differs by build, so each part is named by a pattern that fits only
+# that name (last letter as ?), which warns instead of failing in the build
+# that does not hold it.
+set parted {rgl_rx_unpacker rgl_rx_parse}
+if {$top ni [concat rgl_link rgl_rx_unpacker]} {
+  set parted [lsearch -all -inline -exact $parted $top]
+}
+foreach unit $parted {
+  foreach {match part} [regexp -all -inline -line {^\s*(rgl_\w+)\s+(?:#\(|u_\w+\s*\()} [read_text rtl/$unit.v]] {
     if {$part ne "rgl_ram_1rw"} {
       lappend unit_modules [string replace $part end end ?]
     }
   }
 }
-set_keep_hierarchy -in_place $unit_modules
+if {[llength $unit_modules] > 0} {
+  set_keep_hierarchy -in_place $unit_modules
+}
 
 # RTL
 set list_file [open rtl/rgl_link.f]
@@ -54,18 +68,22 @@ foreach word $words {
     lappend sources $word
   }
 }
-read_rtl -top rgl_link -define RGL_USE_MACROS -parameter LANES=$lanes {*}$sources
+set parameters {}
+if {[regexp {parameter\s+LANES\s*=} $top_text]} {
+  set parameters [list -parameter LANES=$lanes]
+}
+read_rtl -top $top -define RGL_USE_MACROS {*}$parameters {*}$sources
 set_reset_inputs rst_n
 set_design_rules -same_polarity
 
-read_sdc syn/rgl_link.sdc
+read_sdc $sdc
 
 # Buffer trees of high-fan-out nets go into the netlist instead of being left
 # to layout. Otherwise report_checks and worst_slack time those nets unbuffered
 # and read up to 400 ps worse than the layout estimate (FLOW-040).
 set_layout_estimate -figures {pin_trees 4 hand_over 0}
 synthesize -stages $out_dir/stages
-write_netlist $out_dir/rgl_link.v
+write_netlist $out_dir/$top.v
 
 # REPORTS
 report_design_area > $out_dir/area.rpt

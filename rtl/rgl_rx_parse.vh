@@ -1,0 +1,49 @@
+// Pointer tables of the receive parse, included inside the body of each parse stage.
+// Pointers travel as two one-hot groups of 8 (word bits 5:3 and 2:0), so a
+// lookup selects an entry with one AND gate and no decoder.
+
+localparam WORDS = `RGL_PAY_WORDS;
+localparam SHORT_WORDS = 7;  // packets below 8 body words
+localparam HTW = NODES * HW;  // one two-hot table
+
+// TABLE LOOKUP, outer[inner[node]] as an AND-OR tree
+function [HW-1:0] ptr_jump;
+  input [HTW-1:0] outer;
+  input [HTW-1:0] inner;
+  input integer node;
+  integer entry;
+  begin
+    ptr_jump = {HW{1'b0}};
+    // successors never point backwards
+    for (entry = node; entry < NODES; entry = entry + 1) begin
+      if (inner[HW*node+8+entry/8] && inner[HW*node+entry%8]) begin
+        ptr_jump = ptr_jump | outer[HW*entry+:HW];
+      end
+    end
+  end
+endfunction
+
+function [HW-1:0] ptr_hot;
+  input integer node;
+  begin
+    ptr_hot = {HW{1'b0}};
+    ptr_hot[8+node/8] = 1'b1;
+    ptr_hot[node%8] = 1'b1;
+  end
+endfunction
+
+function [PW-1:0] ptr_binary;
+  input [HW-1:0] hot;
+  integer bit_index;
+  begin
+    ptr_binary = {PW{1'b0}};
+    for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+      if (hot[8+bit_index]) begin
+        ptr_binary[5:3] = ptr_binary[5:3] | bit_index[2:0];
+      end
+      if (hot[bit_index]) begin
+        ptr_binary[2:0] = ptr_binary[2:0] | bit_index[2:0];
+      end
+    end
+  end
+endfunction

@@ -1,0 +1,223 @@
+// Receive parse R4: the prefix chain from the carry, and the word tags.
+
+`include "rgl_defs.vh"
+
+module rgl_rx_parse_chain #(
+    parameter NODES = 64,  // pointer tables padded to the pointer range
+    parameter PW    = 6,   // word pointer
+    parameter CW    = 9,   // carry, 0 to 256 body words
+    parameter HW    = 16   // one pointer, two-hot
+) (
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                link_active,
+    input  wire                                link_reset,
+    input  wire                                r4_valid,
+    input  wire [           `RGL_PAY_BITS-1:0] r4_words,
+    input  wire [                         6:0] r4_count,
+    input  wire [          `RGL_PAY_WORDS-1:0] r4_marker,
+    input  wire [          `RGL_PAY_WORDS-1:0] r4_bad,
+    input  wire [                 NODES-1:0] r4_short,
+    input  wire [                 NODES-1:0] r4_below,
+    input  wire [                 NODES-1:0] r4_cross,
+    input  wire [                 NODES-1:0] r4_exact,
+    input  wire [              NODES*CW-1:0] r4_node_exit,
+    input  wire [            NODES*PW*7-1:0] r4_near,
+    input  wire [            NODES*HW*3-1:0] r4_mid,
+    input  wire [              NODES*HW-1:0] r4_far,
+    input  wire [        `RGL_PAY_WORDS*7-1:0] r4_short_end,
+    input  wire                                in_deliver,    // R4
+    output reg                                 out_valid,     // R5, delivered flit
+    output reg  [           `RGL_PAY_BITS-1:0] out_words,
+    output reg  [          `RGL_PAY_WORDS-1:0] out_skip,
+    output reg  [        2*`RGL_PAY_WORDS-1:0] out_tag,
+    output reg  [          `RGL_PAY_WORDS-1:0] out_add,       // takes a client slot, delivered flit
+    output reg  [          `RGL_PAY_WORDS-1:0] out_round,     // rounds up to a segment
+    output reg                                 ev_protocol
+);
+
+  `include "rgl_rx_parse.vh"
+
+  localparam TW = NODES * PW;  // one binary pointer table
+
+  // word tags, shared with the ring and the formatter
+  localparam TAG_BODY = 2'd0;
+  localparam TAG_LAST = 2'd1;
+  localparam TAG_PREFIX = 2'd2;
+  localparam TAG_LAST_SHORT = 2'd3;
+
+  integer p;
+  integer q;
+  integer d;
+
+  // R4 CHAIN FROM THE CARRY
+  // The carry is also kept one-hot, so the walk starts at a register. Three
+  // levels of 32, 8 and 1 steps (times 1, 1 to 3 and 1 to 7) reach every node
+  // up to 63 steps on.
+  reg     [     CW-1:0] carry_reg;
+  reg     [  NODES-1:0] carry_hot_reg;  // carry below the pointer range
+  reg                   open_short_reg;
+  reg     [     CW-1:0] carry_next;
+  reg     [  NODES-1:0] carry_hot_next;
+  reg     [     CW-1:0] r4_carry_left;  // carry past this flit
+  reg     [  WORDS-1:0] r4_exit_hit;
+  reg                   open_short_next;
+  reg                   r4_inside;
+  reg     [  NODES-1:0] r4_walk_far;
+  reg     [  NODES-1:0] r4_walk_mid;
+  reg     [  NODES-1:0] r4_walk;
+  reg     [  NODES-1:0] r4_chain;  // prefix and padding positions
+  reg     [  NODES-1:0] r4_leave;  // the chain's last node
+  reg     [     CW-1:0] r4_exit;
+  reg                   r4_exit_short;
+  reg                   r4_end_zero;  // the flit ends on a packet boundary
+  reg                   r4_deliver;
+  reg                   r4_next_chain;
+  reg                   r4_last;
+  reg                   r4_short_last;
+  reg                   r4_protocol;
+  reg     [  WORDS-1:0] r4_skip;
+  reg     [2*WORDS-1:0] r4_tag;
+  reg     [  WORDS-1:0] r4_add;
+  reg     [  WORDS-1:0] r4_round;
+  integer               k;
+
+  always @* begin
+    r4_deliver = r4_valid && in_deliver && link_active && !link_reset;
+    r4_inside = carry_reg < {2'b00, r4_count};
+    r4_carry_left = carry_reg - {2'b00, r4_count};
+
+    r4_walk_far = carry_hot_reg;
+    for (q = 1; q < NODES; q = q + 1) begin
+      for (p = 0; p < q; p = p + 1) begin
+        if (carry_hot_reg[p] && r4_far[HW*p+8+q/8] && r4_far[HW*p+q%8]) begin
+          r4_walk_far[q] = 1'b1;
+        end
+      end
+    end
+    r4_walk_mid = r4_walk_far;
+    for (q = 1; q < NODES; q = q + 1) begin
+      for (p = 0; p < q; p = p + 1) begin
+        for (k = 0; k < 3; k = k + 1) begin
+          if (r4_walk_far[p] && r4_mid[HTW*k+HW*p+8+q/8] && r4_mid[HTW*k+HW*p+q%8]) begin
+            r4_walk_mid[q] = 1'b1;
+          end
+        end
+      end
+    end
+    r4_walk = r4_walk_mid;
+    for (q = 1; q < NODES; q = q + 1) begin
+      for (p = 0; p < q; p = p + 1) begin
+        for (k = 0; k < 7; k = k + 1) begin
+          if (r4_walk_mid[p] && r4_near[TW*k+PW*p+:PW] == q[PW-1:0]) begin
+            r4_walk[q] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // the chain inside the used words, and the node it leaves them from
+    r4_chain = r4_walk & r4_below & {NODES{r4_inside}};
+    r4_leave = r4_chain & r4_cross;
+    for (d = 0; d < CW; d = d + 1) begin
+      for (p = 0; p < WORDS; p = p + 1) begin
+        r4_exit_hit[p] = r4_leave[p] && r4_node_exit[CW*p+d];
+      end
+      r4_exit[d] = |r4_exit_hit;
+    end
+    r4_exit_short = |(r4_leave & r4_short);
+    r4_end_zero   = |(r4_chain & r4_exact);
+    if (r4_inside) begin
+      carry_next = r4_exit;
+      open_short_next = r4_exit_short;
+    end else begin
+      carry_next = r4_carry_left;
+      open_short_next = open_short_reg;
+      r4_end_zero = carry_reg == {2'b00, r4_count};
+    end
+    // The one-hot carry picks decoded exits, so no decoder follows the walk.
+    // Each bit is one OR over the nodes, written as a reduction so that it
+    // is built as a tree.
+    for (q = 0; q < NODES; q = q + 1) begin
+      for (p = 0; p < WORDS; p = p + 1) begin
+        r4_exit_hit[p] = r4_leave[p] && r4_node_exit[CW*p+:CW] == q[CW-1:0];
+      end
+      if (r4_inside) begin
+        carry_hot_next[q] = |r4_exit_hit;
+      end else begin
+        carry_hot_next[q] = r4_carry_left == q[CW-1:0];
+      end
+    end
+
+    // word tags
+    r4_protocol = 1'b0;
+    for (p = 0; p < WORDS; p = p + 1) begin
+      if (r4_below[p+1]) begin
+        r4_next_chain = r4_chain[p+1];
+      end else begin
+        r4_next_chain = r4_end_zero;
+      end
+      r4_last = !r4_chain[p] && r4_next_chain;
+      if (carry_hot_reg[p+1]) begin
+        r4_short_last = open_short_reg;
+      end else begin
+        r4_short_last = 1'b0;
+        for (d = 1; d <= SHORT_WORDS; d = d + 1) begin
+          if (p >= d) begin
+            if (r4_chain[p-d] && r4_short_end[7*p+d-1]) begin
+              r4_short_last = 1'b1;
+            end
+          end
+        end
+      end
+      r4_skip[p] = !r4_below[p] || (r4_chain[p] && !r4_marker[p]);
+      if (r4_chain[p]) begin
+        r4_tag[2*p+:2] = TAG_PREFIX;
+      end else if (r4_last) begin
+        r4_tag[2*p+:2] = r4_short_last ? TAG_LAST_SHORT : TAG_LAST;
+      end else begin
+        r4_tag[2*p+:2] = TAG_BODY;
+      end
+      // the formatter's scan inputs, so its first gates need no tag decode
+      r4_add[p] = !r4_skip[p] && !r4_chain[p];
+      r4_round[p] = !r4_skip[p] && (r4_chain[p] ? (r4_marker[p] && r4_short[p]) :
+          (r4_last && r4_short_last));
+      if (r4_chain[p] && r4_bad[p]) begin
+        r4_protocol = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      carry_reg <= {CW{1'b0}};
+      carry_hot_reg <= {{(NODES - 1) {1'b0}}, 1'b1};
+      open_short_reg <= 1'b0;
+      out_valid <= 1'b0;
+      ev_protocol <= 1'b0;
+    end else begin
+      if (link_reset || !link_active) begin
+        carry_reg <= {CW{1'b0}};
+        carry_hot_reg <= {{(NODES - 1) {1'b0}}, 1'b1};
+        open_short_reg <= 1'b0;
+      end else if (r4_deliver) begin
+        carry_reg <= carry_next;
+        carry_hot_reg <= carry_hot_next;
+        open_short_reg <= open_short_next;
+      end
+      out_valid   <= r4_deliver;
+      ev_protocol <= r4_deliver && r4_protocol;
+    end
+  end
+
+  // R5 REGISTERS
+  always @(posedge clk) begin
+    out_words <= r4_words;
+    out_skip  <= r4_skip;
+    out_tag   <= r4_tag;
+    out_add   <= r4_deliver ? r4_add : {WORDS{1'b0}};
+    out_round <= r4_round;
+  end
+
+
+endmodule

@@ -1,0 +1,129 @@
+// Receive parse R3: pointer doubling up to 32 steps on.
+
+`include "rgl_defs.vh"
+
+module rgl_rx_parse_double #(
+    parameter NODES = 64,  // pointer tables padded to the pointer range
+    parameter PW    = 6,   // word pointer
+    parameter CW    = 9,   // carry, 0 to 256 body words
+    parameter HW    = 16   // one pointer, two-hot
+) (
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                link_active,
+    input  wire                                link_reset,
+    input  wire                                r3_valid,
+    input  wire [           `RGL_PAY_BITS-1:0] r3_words,
+    input  wire [                         6:0] r3_count,
+    input  wire [          `RGL_PAY_WORDS-1:0] r3_marker,
+    input  wire [          `RGL_PAY_WORDS-1:0] r3_bad,
+    input  wire [                 NODES-1:0] r3_short,
+    input  wire [                 NODES-1:0] r3_below,
+    input  wire [                 NODES-1:0] r3_cross,
+    input  wire [                 NODES-1:0] r3_exact,
+    input  wire [              NODES*CW-1:0] r3_node_exit,
+    input  wire [              NODES*HW-1:0] r3_ptr1,
+    input  wire [              NODES*HW-1:0] r3_ptr2,
+    input  wire [              NODES*HW-1:0] r3_ptr4,
+    output reg                                 r4_valid,
+    output reg  [           `RGL_PAY_BITS-1:0] r4_words,
+    output reg  [                         6:0] r4_count,
+    output reg  [          `RGL_PAY_WORDS-1:0] r4_marker,
+    output reg  [          `RGL_PAY_WORDS-1:0] r4_bad,
+    output reg  [                 NODES-1:0] r4_short,
+    output reg  [                 NODES-1:0] r4_below,
+    output reg  [                 NODES-1:0] r4_cross,
+    output reg  [                 NODES-1:0] r4_exact,
+    output reg  [              NODES*CW-1:0] r4_node_exit,
+    output reg  [            NODES*PW*7-1:0] r4_near,       // 1 to 7 steps on
+    output reg  [            NODES*HW*3-1:0] r4_mid,        // 8, 16 and 24 steps on, two-hot
+    output reg  [              NODES*HW-1:0] r4_far,        // 32 steps on, two-hot
+    output reg  [        `RGL_PAY_WORDS*7-1:0] r4_short_end
+);
+
+  `include "rgl_rx_parse.vh"
+
+  localparam TW = NODES * PW;  // one binary pointer table
+
+  integer p;
+  integer d;
+
+  // R3 DOUBLING, successors 3, 5 to 8, 16, 24 and 32 steps on
+  reg [HTW-1:0] r3_ptr3;
+  reg [HTW-1:0] r3_ptr5;
+  reg [HTW-1:0] r3_ptr6;
+  reg [HTW-1:0] r3_ptr7;
+  reg [HTW-1:0] r3_ptr8;
+  reg [HTW-1:0] r3_ptr16;
+  reg [HTW-1:0] r3_ptr24;
+  reg [HTW-1:0] r3_ptr32;
+  reg [TW*7-1:0] r3_near;  // 1 to 7 steps on, binary
+  reg [WORDS*7-1:0] r3_short_end;  // prefix d words back opens a packet of d body words
+  reg [`RGL_LEN_W-1:0] r3_len;
+
+  always @* begin
+    for (p = 0; p < NODES; p = p + 1) begin
+      r3_ptr3[HW*p+:HW] = ptr_jump(r3_ptr2, r3_ptr1, p);
+      r3_ptr5[HW*p+:HW] = ptr_jump(r3_ptr4, r3_ptr1, p);
+      r3_ptr6[HW*p+:HW] = ptr_jump(r3_ptr4, r3_ptr2, p);
+      r3_ptr8[HW*p+:HW] = ptr_jump(r3_ptr4, r3_ptr4, p);
+    end
+    for (p = 0; p < NODES; p = p + 1) begin
+      r3_ptr7[HW*p+:HW]  = ptr_jump(r3_ptr4, r3_ptr3, p);
+      r3_ptr16[HW*p+:HW] = ptr_jump(r3_ptr8, r3_ptr8, p);
+    end
+    for (p = 0; p < NODES; p = p + 1) begin
+      r3_ptr24[HW*p+:HW] = ptr_jump(r3_ptr16, r3_ptr8, p);
+      r3_ptr32[HW*p+:HW] = ptr_jump(r3_ptr16, r3_ptr16, p);
+    end
+    for (p = 0; p < NODES; p = p + 1) begin
+      r3_near[TW*0+PW*p+:PW] = ptr_binary(r3_ptr1[HW*p+:HW]);
+      r3_near[TW*1+PW*p+:PW] = ptr_binary(r3_ptr2[HW*p+:HW]);
+      r3_near[TW*2+PW*p+:PW] = ptr_binary(r3_ptr3[HW*p+:HW]);
+      r3_near[TW*3+PW*p+:PW] = ptr_binary(r3_ptr4[HW*p+:HW]);
+      r3_near[TW*4+PW*p+:PW] = ptr_binary(r3_ptr5[HW*p+:HW]);
+      r3_near[TW*5+PW*p+:PW] = ptr_binary(r3_ptr6[HW*p+:HW]);
+      r3_near[TW*6+PW*p+:PW] = ptr_binary(r3_ptr7[HW*p+:HW]);
+    end
+    for (p = 0; p < WORDS; p = p + 1) begin
+      for (d = 1; d <= SHORT_WORDS; d = d + 1) begin
+        if (p >= d) begin
+          r3_len = r3_words[32*(p-d)+:`RGL_LEN_W];
+          r3_short_end[7*p+d-1] = r3_words[32*(p-d)+`RGL_PFX_MARK] &&
+              (r3_len == d[`RGL_LEN_W-1:0] - 1'b1);
+        end else begin
+          r3_len = {`RGL_LEN_W{1'b0}};
+          r3_short_end[7*p+d-1] = 1'b0;
+        end
+      end
+    end
+  end
+
+
+  // R4 REGISTERS
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r4_valid <= 1'b0;
+    end else begin
+      r4_valid <= r3_valid && link_active && !link_reset;
+    end
+  end
+
+  always @(posedge clk) begin
+    r4_words     <= r3_words;
+    r4_count     <= r3_count;
+    r4_marker    <= r3_marker;
+    r4_bad       <= r3_bad;
+    r4_short     <= r3_short;
+    r4_below     <= r3_below;
+    r4_cross     <= r3_cross;
+    r4_exact     <= r3_exact;
+    r4_node_exit      <= r3_node_exit;
+    r4_near      <= r3_near;
+    r4_mid       <= {r3_ptr24, r3_ptr16, r3_ptr8};
+    r4_far       <= r3_ptr32;
+    r4_short_end <= r3_short_end;
+  end
+
+endmodule
