@@ -39,10 +39,11 @@ R1      assembled flit visible (``ls_rx_flit``); syndromes, locate and
         correct
 R2      corrected payload visible (``fe_flit_words``, ``fe_flit_count``);
         sequencer selects the unpacker input (arrival or release);
-        unpacker decodes every word as a prefix and builds one-hot
-        successor pointers without the used-word count; CRC tree
-R3      CRC compare, link payload decode; unpacker forms the pointers 3, 5
-        to 8, 16, 24 and 32 steps on
+        unpacker decodes every word as a prefix and builds the successor
+        pointers 1 to 4 steps on without the used-word count; CRC tree
+R3      CRC compare, link payload decode; unpacker forms the pointers 8,
+        16 and 32 steps on and, for every word, the words it reaches in
+        fewer than 32 steps
 R4      ``fe_good`` and ``fe_lp`` visible; sequencer decision
         (``sq_upk_deliver``); unpacker walks from its carry register to the
         prefix positions, applies the used-word count, and picks the exit

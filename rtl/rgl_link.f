@@ -22,6 +22,9 @@ rtl/rgl_rx_fec.v
 rtl/rgl_hold_buffer.v
 rtl/rgl_hold_beat_buffer.v
 rtl/rgl_rx_sequencer.v
+rtl/rgl_rx_parse_decode.v
+rtl/rgl_rx_parse_double.v
+rtl/rgl_rx_parse_chain.v
 rtl/rgl_rx_parse.v
 rtl/rgl_rx_beat_decode.v
 rtl/rgl_rx_beat_parse.v

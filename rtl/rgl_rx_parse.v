@@ -1,4 +1,4 @@
-// Receive prefix parse: entry-offset pointer doubling and word tagging, in three stages.
+// Receive prefix parse: decode, pointer doubling and the chain from the carry, one stage each.
 
 `include "rgl_defs.vh"
 
@@ -22,7 +22,6 @@ module rgl_rx_parse (
 
   localparam WORDS = `RGL_PAY_WORDS;
   localparam NODES = 64;  // pointer tables padded to the pointer range
-  localparam PW = 6;  // word pointer
   localparam CW = 9;  // carry, 0 to 256 body words
   localparam HW = 16;  // one pointer, two-hot
 
@@ -52,45 +51,35 @@ module rgl_rx_parse (
   wire [        NODES-1:0] r4_cross;
   wire [        NODES-1:0] r4_exact;
   wire [     NODES*CW-1:0] r4_node_exit;
-  wire [   NODES*PW*7-1:0] r4_near;
+  wire [  NODES*NODES-1:0] r4_reach;
   wire [   NODES*HW*3-1:0] r4_mid;
   wire [     NODES*HW-1:0] r4_far;
   wire [      WORDS*7-1:0] r4_short_end;
 
-  rgl_rx_parse_decode #(
-      .NODES(NODES),
-      .PW   (PW),
-      .CW   (CW),
-      .HW   (HW)
-  ) u_decode (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .link_active(link_active),
-      .link_reset (link_reset),
-      .in_valid   (in_valid),
-      .in_words   (in_words),
-      .in_count   (in_count),
-      .r3_valid   (r3_valid),
-      .r3_words   (r3_words),
-      .r3_count   (r3_count),
-      .r3_marker  (r3_marker),
-      .r3_bad     (r3_bad),
-      .r3_short   (r3_short),
-      .r3_below   (r3_below),
-      .r3_cross   (r3_cross),
-      .r3_exact   (r3_exact),
-      .r3_node_exit    (r3_node_exit),
-      .r3_ptr1    (r3_ptr1),
-      .r3_ptr2    (r3_ptr2),
-      .r3_ptr4    (r3_ptr4)
+  rgl_rx_parse_decode u_decode (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .link_active (link_active),
+      .link_reset  (link_reset),
+      .in_valid    (in_valid),
+      .in_words    (in_words),
+      .in_count    (in_count),
+      .r3_valid    (r3_valid),
+      .r3_words    (r3_words),
+      .r3_count    (r3_count),
+      .r3_marker   (r3_marker),
+      .r3_bad      (r3_bad),
+      .r3_short    (r3_short),
+      .r3_below    (r3_below),
+      .r3_cross    (r3_cross),
+      .r3_exact    (r3_exact),
+      .r3_node_exit(r3_node_exit),
+      .r3_ptr1     (r3_ptr1),
+      .r3_ptr2     (r3_ptr2),
+      .r3_ptr4     (r3_ptr4)
   );
 
-  rgl_rx_parse_double #(
-      .NODES(NODES),
-      .PW   (PW),
-      .CW   (CW),
-      .HW   (HW)
-  ) u_double (
+  rgl_rx_parse_double u_double (
       .clk         (clk),
       .rst_n       (rst_n),
       .link_active (link_active),
@@ -104,7 +93,7 @@ module rgl_rx_parse (
       .r3_below    (r3_below),
       .r3_cross    (r3_cross),
       .r3_exact    (r3_exact),
-      .r3_node_exit     (r3_node_exit),
+      .r3_node_exit(r3_node_exit),
       .r3_ptr1     (r3_ptr1),
       .r3_ptr2     (r3_ptr2),
       .r3_ptr4     (r3_ptr4),
@@ -117,19 +106,14 @@ module rgl_rx_parse (
       .r4_below    (r4_below),
       .r4_cross    (r4_cross),
       .r4_exact    (r4_exact),
-      .r4_node_exit     (r4_node_exit),
-      .r4_near     (r4_near),
+      .r4_node_exit(r4_node_exit),
+      .r4_reach    (r4_reach),
       .r4_mid      (r4_mid),
       .r4_far      (r4_far),
       .r4_short_end(r4_short_end)
   );
 
-  rgl_rx_parse_chain #(
-      .NODES(NODES),
-      .PW   (PW),
-      .CW   (CW),
-      .HW   (HW)
-  ) u_chain (
+  rgl_rx_parse_chain u_chain (
       .clk         (clk),
       .rst_n       (rst_n),
       .link_active (link_active),
@@ -143,8 +127,8 @@ module rgl_rx_parse (
       .r4_below    (r4_below),
       .r4_cross    (r4_cross),
       .r4_exact    (r4_exact),
-      .r4_node_exit     (r4_node_exit),
-      .r4_near     (r4_near),
+      .r4_node_exit(r4_node_exit),
+      .r4_reach    (r4_reach),
       .r4_mid      (r4_mid),
       .r4_far      (r4_far),
       .r4_short_end(r4_short_end),

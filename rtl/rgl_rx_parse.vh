@@ -1,5 +1,5 @@
-// Pointer tables of the receive parse, included inside the body of each parse stage.
-// Pointers travel as two one-hot groups of 8 (word bits 5:3 and 2:0), so a
+// Pointer tables of the receive parse, included in the body of each parse stage.
+// A pointer travels as two one-hot groups of 8 (word bits 5:3 and 2:0), so a
 // lookup selects an entry with one AND gate and no decoder.
 
 localparam WORDS = `RGL_PAY_WORDS;
@@ -29,21 +29,5 @@ function [HW-1:0] ptr_hot;
     ptr_hot = {HW{1'b0}};
     ptr_hot[8+node/8] = 1'b1;
     ptr_hot[node%8] = 1'b1;
-  end
-endfunction
-
-function [PW-1:0] ptr_binary;
-  input [HW-1:0] hot;
-  integer bit_index;
-  begin
-    ptr_binary = {PW{1'b0}};
-    for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-      if (hot[8+bit_index]) begin
-        ptr_binary[5:3] = ptr_binary[5:3] | bit_index[2:0];
-      end
-      if (hot[bit_index]) begin
-        ptr_binary[2:0] = ptr_binary[2:0] | bit_index[2:0];
-      end
-    end
   end
 endfunction

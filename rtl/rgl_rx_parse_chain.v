@@ -4,41 +4,38 @@
 
 module rgl_rx_parse_chain #(
     parameter NODES = 64,  // pointer tables padded to the pointer range
-    parameter PW    = 6,   // word pointer
     parameter CW    = 9,   // carry, 0 to 256 body words
     parameter HW    = 16   // one pointer, two-hot
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                link_active,
-    input  wire                                link_reset,
-    input  wire                                r4_valid,
-    input  wire [           `RGL_PAY_BITS-1:0] r4_words,
-    input  wire [                         6:0] r4_count,
-    input  wire [          `RGL_PAY_WORDS-1:0] r4_marker,
-    input  wire [          `RGL_PAY_WORDS-1:0] r4_bad,
-    input  wire [                 NODES-1:0] r4_short,
-    input  wire [                 NODES-1:0] r4_below,
-    input  wire [                 NODES-1:0] r4_cross,
-    input  wire [                 NODES-1:0] r4_exact,
-    input  wire [              NODES*CW-1:0] r4_node_exit,
-    input  wire [            NODES*PW*7-1:0] r4_near,
-    input  wire [            NODES*HW*3-1:0] r4_mid,
-    input  wire [              NODES*HW-1:0] r4_far,
-    input  wire [        `RGL_PAY_WORDS*7-1:0] r4_short_end,
-    input  wire                                in_deliver,    // R4
-    output reg                                 out_valid,     // R5, delivered flit
-    output reg  [           `RGL_PAY_BITS-1:0] out_words,
-    output reg  [          `RGL_PAY_WORDS-1:0] out_skip,
-    output reg  [        2*`RGL_PAY_WORDS-1:0] out_tag,
-    output reg  [          `RGL_PAY_WORDS-1:0] out_add,       // takes a client slot, delivered flit
-    output reg  [          `RGL_PAY_WORDS-1:0] out_round,     // rounds up to a segment
-    output reg                                 ev_protocol
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        link_active,
+    input  wire                        link_reset,
+    input  wire                        r4_valid,
+    input  wire [   `RGL_PAY_BITS-1:0] r4_words,
+    input  wire [                 6:0] r4_count,
+    input  wire [  `RGL_PAY_WORDS-1:0] r4_marker,
+    input  wire [  `RGL_PAY_WORDS-1:0] r4_bad,
+    input  wire [           NODES-1:0] r4_short,
+    input  wire [           NODES-1:0] r4_below,
+    input  wire [           NODES-1:0] r4_cross,
+    input  wire [           NODES-1:0] r4_exact,
+    input  wire [        NODES*CW-1:0] r4_node_exit,
+    input  wire [     NODES*NODES-1:0] r4_reach,
+    input  wire [      NODES*HW*3-1:0] r4_mid,
+    input  wire [        NODES*HW-1:0] r4_far,
+    input  wire [`RGL_PAY_WORDS*7-1:0] r4_short_end,
+    input  wire                        in_deliver,    // R4
+    output reg                         out_valid,     // R5, delivered flit
+    output reg  [   `RGL_PAY_BITS-1:0] out_words,
+    output reg  [  `RGL_PAY_WORDS-1:0] out_skip,
+    output reg  [2*`RGL_PAY_WORDS-1:0] out_tag,
+    output reg  [  `RGL_PAY_WORDS-1:0] out_add,       // takes a client slot, delivered flit
+    output reg  [  `RGL_PAY_WORDS-1:0] out_round,     // rounds up to a segment
+    output reg                         ev_protocol
 );
 
   `include "rgl_rx_parse.vh"
-
-  localparam TW = NODES * PW;  // one binary pointer table
 
   // word tags, shared with the ring and the formatter
   localparam TAG_BODY = 2'd0;
@@ -46,14 +43,16 @@ module rgl_rx_parse_chain #(
   localparam TAG_PREFIX = 2'd2;
   localparam TAG_LAST_SHORT = 2'd3;
 
-  integer p;
-  integer q;
-  integer d;
+  integer               p;
+  integer               q;
+  integer               d;
+  integer               k;
 
   // R4 CHAIN FROM THE CARRY
-  // The carry is also kept one-hot, so the walk starts at a register. Three
-  // levels of 32, 8 and 1 steps (times 1, 1 to 3 and 1 to 7) reach every node
-  // up to 63 steps on.
+  // The carry is also kept one-hot, so the walk starts at a register. Two
+  // levels of 32 and 8 steps (times 1 and 1 to 3) reach the nodes a multiple
+  // of 8 steps on, and their reach rows add the 7 steps after each, so every
+  // node up to 63 steps on is found.
   reg     [     CW-1:0] carry_reg;
   reg     [  NODES-1:0] carry_hot_reg;  // carry below the pointer range
   reg                   open_short_reg;
@@ -80,7 +79,6 @@ module rgl_rx_parse_chain #(
   reg     [2*WORDS-1:0] r4_tag;
   reg     [  WORDS-1:0] r4_add;
   reg     [  WORDS-1:0] r4_round;
-  integer               k;
 
   always @* begin
     r4_deliver = r4_valid && in_deliver && link_active && !link_reset;
@@ -108,10 +106,8 @@ module rgl_rx_parse_chain #(
     r4_walk = r4_walk_mid;
     for (q = 1; q < NODES; q = q + 1) begin
       for (p = 0; p < q; p = p + 1) begin
-        for (k = 0; k < 7; k = k + 1) begin
-          if (r4_walk_mid[p] && r4_near[TW*k+PW*p+:PW] == q[PW-1:0]) begin
-            r4_walk[q] = 1'b1;
-          end
+        if (r4_walk_mid[p] && r4_reach[NODES*p+q]) begin
+          r4_walk[q] = 1'b1;
         end
       end
     end
@@ -218,6 +214,5 @@ module rgl_rx_parse_chain #(
     out_add   <= r4_deliver ? r4_add : {WORDS{1'b0}};
     out_round <= r4_round;
   end
-
 
 endmodule

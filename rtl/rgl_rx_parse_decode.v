@@ -1,63 +1,62 @@
-// Receive parse R2: prefix decode and the first pointer tables.
+// Receive parse R2: prefix decode and the pointer tables 1, 2 and 4 steps on.
 
 `include "rgl_defs.vh"
 
 module rgl_rx_parse_decode #(
     parameter NODES = 64,  // pointer tables padded to the pointer range
-    parameter PW    = 6,   // word pointer
     parameter CW    = 9,   // carry, 0 to 256 body words
     parameter HW    = 16   // one pointer, two-hot
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                link_active,
-    input  wire                                link_reset,
-    input  wire                                in_valid,
-    input  wire [           `RGL_PAY_BITS-1:0] in_words,
-    input  wire [            `RGL_COUNT_W-1:0] in_count,
-    output reg                                 r3_valid,
-    output reg  [           `RGL_PAY_BITS-1:0] r3_words,
-    output reg  [                         6:0] r3_count,
-    output reg  [          `RGL_PAY_WORDS-1:0] r3_marker,
-    output reg  [          `RGL_PAY_WORDS-1:0] r3_bad,
-    output reg  [                 NODES-1:0] r3_short,
-    output reg  [                 NODES-1:0] r3_below,  // inside the used words
-    output reg  [                 NODES-1:0] r3_cross,  // successor at or past the count
-    output reg  [                 NODES-1:0] r3_exact,  // successor at the count
-    output reg  [              NODES*CW-1:0] r3_node_exit,
-    output reg  [              NODES*HW-1:0] r3_ptr1,   // one step on, two-hot
-    output reg  [              NODES*HW-1:0] r3_ptr2,
-    output reg  [              NODES*HW-1:0] r3_ptr4
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      link_active,
+    input  wire                      link_reset,
+    input  wire                      in_valid,
+    input  wire [ `RGL_PAY_BITS-1:0] in_words,
+    input  wire [  `RGL_COUNT_W-1:0] in_count,
+    output reg                       r3_valid,
+    output reg  [ `RGL_PAY_BITS-1:0] r3_words,
+    output reg  [               6:0] r3_count,
+    output reg  [`RGL_PAY_WORDS-1:0] r3_marker,
+    output reg  [`RGL_PAY_WORDS-1:0] r3_bad,
+    output reg  [         NODES-1:0] r3_short,
+    output reg  [         NODES-1:0] r3_below,      // inside the used words
+    output reg  [         NODES-1:0] r3_cross,      // successor at or past the count
+    output reg  [         NODES-1:0] r3_exact,      // successor at the count
+    output reg  [      NODES*CW-1:0] r3_node_exit,  // successor less the count
+    output reg  [      NODES*HW-1:0] r3_ptr1,       // one step on, two-hot
+    output reg  [      NODES*HW-1:0] r3_ptr2,
+    output reg  [      NODES*HW-1:0] r3_ptr4
 );
 
   `include "rgl_rx_parse.vh"
 
-  integer p;
-  integer d;
-  reg [5:0] node_step;  // the word two on, p + 2
+  integer                p;
+  integer                d;
+  reg     [         5:0] node_step;  // the word two on, p + 2
 
   // R2 DECODE
   // The pointers ignore the used-word count, so the doubling starts from the
   // words alone. A successor past the pointer range makes a node terminal;
   // the count is applied to the chain in R4.
-  reg [   WORDS-1:0] r2_marker;
-  reg [   WORDS-1:0] r2_bad;
-  reg [   NODES-1:0] r2_short;
-  reg [   NODES-1:0] r2_below;  // inside the used words
-  reg [   NODES-1:0] r2_cross;  // successor at or past the count
-  reg [   NODES-1:0] r2_exact;  // successor at the count
-  reg [NODES*CW-1:0] r2_exit;
-  reg [     HTW-1:0] r2_ptr1;
-  reg [     HTW-1:0] r2_ptr2;
-  reg [     HTW-1:0] r2_ptr4;
-  reg [         8:0] r2_next;
-  reg [         7:0] r2_low_hot;  // successor bits 2:0
-  reg [         7:0] r2_high_hot;  // successor bits 5:3, without and with the carry
-  reg [         7:0] r2_high_carry_hot;
-  reg                r2_carry;
-  reg                r2_over;
-  reg [         6:0] r2_count;
-  reg [        31:0] r2_word;
+  reg     [   WORDS-1:0] r2_marker;
+  reg     [   WORDS-1:0] r2_bad;
+  reg     [   NODES-1:0] r2_short;
+  reg     [   NODES-1:0] r2_below;
+  reg     [   NODES-1:0] r2_cross;
+  reg     [   NODES-1:0] r2_exact;
+  reg     [NODES*CW-1:0] r2_exit;
+  reg     [     HTW-1:0] r2_ptr1;
+  reg     [     HTW-1:0] r2_ptr2;
+  reg     [     HTW-1:0] r2_ptr4;
+  reg     [         8:0] r2_next;
+  reg     [         7:0] r2_low_hot;  // successor bits 2:0
+  reg     [         7:0] r2_high_hot;  // successor bits 5:3, without and with the carry
+  reg     [         7:0] r2_high_carry_hot;
+  reg                    r2_carry;
+  reg                    r2_over;
+  reg     [         6:0] r2_count;
+  reg     [        31:0] r2_word;
 
   always @* begin
     r2_count = (in_count > WORDS) ? 7'd0 : {1'b0, in_count};
@@ -108,7 +107,6 @@ module rgl_rx_parse_decode #(
     end
   end
 
-
   // R3 REGISTERS
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -119,18 +117,18 @@ module rgl_rx_parse_decode #(
   end
 
   always @(posedge clk) begin
-    r3_words  <= in_words;
-    r3_count  <= r2_count;
-    r3_marker <= r2_marker;
-    r3_bad    <= r2_bad;
-    r3_short  <= r2_short;
-    r3_below  <= r2_below;
-    r3_cross  <= r2_cross;
-    r3_exact  <= r2_exact;
-    r3_node_exit   <= r2_exit;
-    r3_ptr1   <= r2_ptr1;
-    r3_ptr2   <= r2_ptr2;
-    r3_ptr4   <= r2_ptr4;
+    r3_words     <= in_words;
+    r3_count     <= r2_count;
+    r3_marker    <= r2_marker;
+    r3_bad       <= r2_bad;
+    r3_short     <= r2_short;
+    r3_below     <= r2_below;
+    r3_cross     <= r2_cross;
+    r3_exact     <= r2_exact;
+    r3_node_exit <= r2_exit;
+    r3_ptr1      <= r2_ptr1;
+    r3_ptr2      <= r2_ptr2;
+    r3_ptr4      <= r2_ptr4;
   end
 
 endmodule

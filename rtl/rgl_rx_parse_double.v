@@ -1,54 +1,56 @@
-// Receive parse R3: pointer doubling up to 32 steps on.
+// Receive parse R3: pointer doubling to 32 steps on, and the nodes each node reaches in fewer than 8.
 
 `include "rgl_defs.vh"
 
 module rgl_rx_parse_double #(
     parameter NODES = 64,  // pointer tables padded to the pointer range
-    parameter PW    = 6,   // word pointer
     parameter CW    = 9,   // carry, 0 to 256 body words
     parameter HW    = 16   // one pointer, two-hot
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                link_active,
-    input  wire                                link_reset,
-    input  wire                                r3_valid,
-    input  wire [           `RGL_PAY_BITS-1:0] r3_words,
-    input  wire [                         6:0] r3_count,
-    input  wire [          `RGL_PAY_WORDS-1:0] r3_marker,
-    input  wire [          `RGL_PAY_WORDS-1:0] r3_bad,
-    input  wire [                 NODES-1:0] r3_short,
-    input  wire [                 NODES-1:0] r3_below,
-    input  wire [                 NODES-1:0] r3_cross,
-    input  wire [                 NODES-1:0] r3_exact,
-    input  wire [              NODES*CW-1:0] r3_node_exit,
-    input  wire [              NODES*HW-1:0] r3_ptr1,
-    input  wire [              NODES*HW-1:0] r3_ptr2,
-    input  wire [              NODES*HW-1:0] r3_ptr4,
-    output reg                                 r4_valid,
-    output reg  [           `RGL_PAY_BITS-1:0] r4_words,
-    output reg  [                         6:0] r4_count,
-    output reg  [          `RGL_PAY_WORDS-1:0] r4_marker,
-    output reg  [          `RGL_PAY_WORDS-1:0] r4_bad,
-    output reg  [                 NODES-1:0] r4_short,
-    output reg  [                 NODES-1:0] r4_below,
-    output reg  [                 NODES-1:0] r4_cross,
-    output reg  [                 NODES-1:0] r4_exact,
-    output reg  [              NODES*CW-1:0] r4_node_exit,
-    output reg  [            NODES*PW*7-1:0] r4_near,       // 1 to 7 steps on
-    output reg  [            NODES*HW*3-1:0] r4_mid,        // 8, 16 and 24 steps on, two-hot
-    output reg  [              NODES*HW-1:0] r4_far,        // 32 steps on, two-hot
-    output reg  [        `RGL_PAY_WORDS*7-1:0] r4_short_end
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        link_active,
+    input  wire                        link_reset,
+    input  wire                        r3_valid,
+    input  wire [   `RGL_PAY_BITS-1:0] r3_words,
+    input  wire [                 6:0] r3_count,
+    input  wire [  `RGL_PAY_WORDS-1:0] r3_marker,
+    input  wire [  `RGL_PAY_WORDS-1:0] r3_bad,
+    input  wire [           NODES-1:0] r3_short,
+    input  wire [           NODES-1:0] r3_below,
+    input  wire [           NODES-1:0] r3_cross,
+    input  wire [           NODES-1:0] r3_exact,
+    input  wire [        NODES*CW-1:0] r3_node_exit,
+    input  wire [        NODES*HW-1:0] r3_ptr1,
+    input  wire [        NODES*HW-1:0] r3_ptr2,
+    input  wire [        NODES*HW-1:0] r3_ptr4,
+    output reg                         r4_valid,
+    output reg  [   `RGL_PAY_BITS-1:0] r4_words,
+    output reg  [                 6:0] r4_count,
+    output reg  [  `RGL_PAY_WORDS-1:0] r4_marker,
+    output reg  [  `RGL_PAY_WORDS-1:0] r4_bad,
+    output reg  [           NODES-1:0] r4_short,
+    output reg  [           NODES-1:0] r4_below,
+    output reg  [           NODES-1:0] r4_cross,
+    output reg  [           NODES-1:0] r4_exact,
+    output reg  [        NODES*CW-1:0] r4_node_exit,
+    output reg  [     NODES*NODES-1:0] r4_reach,      // nodes 0 to 7 steps on
+    output reg  [      NODES*HW*3-1:0] r4_mid,        // 8, 16 and 24 steps on, two-hot
+    output reg  [        NODES*HW-1:0] r4_far,        // 32 steps on, two-hot
+    output reg  [`RGL_PAY_WORDS*7-1:0] r4_short_end
 );
 
   `include "rgl_rx_parse.vh"
 
-  localparam TW = NODES * PW;  // one binary pointer table
-
   integer p;
+  integer q;
   integer d;
+  integer k;
 
-  // R3 DOUBLING, successors 3, 5 to 8, 16, 24 and 32 steps on
+  // R3 DOUBLING
+  // Pointers 3 and 5 to 8 steps on give each node's reach row, which R4
+  // looks up in place of an eighth of the walk; 16, 24 and 32 steps on stay
+  // pointers.
   reg [HTW-1:0] r3_ptr3;
   reg [HTW-1:0] r3_ptr5;
   reg [HTW-1:0] r3_ptr6;
@@ -57,7 +59,8 @@ module rgl_rx_parse_double #(
   reg [HTW-1:0] r3_ptr16;
   reg [HTW-1:0] r3_ptr24;
   reg [HTW-1:0] r3_ptr32;
-  reg [TW*7-1:0] r3_near;  // 1 to 7 steps on, binary
+  reg [NODES*NODES-1:0] r3_reach;  // one row per node, 0 to 7 steps on
+  reg [HW*7-1:0] r3_near;  // one node's pointers 1 to 7 steps on
   reg [WORDS*7-1:0] r3_short_end;  // prefix d words back opens a packet of d body words
   reg [`RGL_LEN_W-1:0] r3_len;
 
@@ -76,15 +79,30 @@ module rgl_rx_parse_double #(
       r3_ptr24[HW*p+:HW] = ptr_jump(r3_ptr16, r3_ptr8, p);
       r3_ptr32[HW*p+:HW] = ptr_jump(r3_ptr16, r3_ptr16, p);
     end
+
+    // reach rows, upper triangular as successors never point backwards
     for (p = 0; p < NODES; p = p + 1) begin
-      r3_near[TW*0+PW*p+:PW] = ptr_binary(r3_ptr1[HW*p+:HW]);
-      r3_near[TW*1+PW*p+:PW] = ptr_binary(r3_ptr2[HW*p+:HW]);
-      r3_near[TW*2+PW*p+:PW] = ptr_binary(r3_ptr3[HW*p+:HW]);
-      r3_near[TW*3+PW*p+:PW] = ptr_binary(r3_ptr4[HW*p+:HW]);
-      r3_near[TW*4+PW*p+:PW] = ptr_binary(r3_ptr5[HW*p+:HW]);
-      r3_near[TW*5+PW*p+:PW] = ptr_binary(r3_ptr6[HW*p+:HW]);
-      r3_near[TW*6+PW*p+:PW] = ptr_binary(r3_ptr7[HW*p+:HW]);
+      r3_near = {
+        r3_ptr7[HW*p+:HW],
+        r3_ptr6[HW*p+:HW],
+        r3_ptr5[HW*p+:HW],
+        r3_ptr4[HW*p+:HW],
+        r3_ptr3[HW*p+:HW],
+        r3_ptr2[HW*p+:HW],
+        r3_ptr1[HW*p+:HW]
+      };
+      for (q = 0; q < NODES; q = q + 1) begin
+        r3_reach[NODES*p+q] = q == p;
+        if (q > p) begin
+          for (k = 0; k < 7; k = k + 1) begin
+            if (r3_near[HW*k+8+q/8] && r3_near[HW*k+q%8]) begin
+              r3_reach[NODES*p+q] = 1'b1;
+            end
+          end
+        end
+      end
     end
+
     for (p = 0; p < WORDS; p = p + 1) begin
       for (d = 1; d <= SHORT_WORDS; d = d + 1) begin
         if (p >= d) begin
@@ -99,9 +117,7 @@ module rgl_rx_parse_double #(
     end
   end
 
-
   // R4 REGISTERS
-
   always @(posedge clk) begin
     if (!rst_n) begin
       r4_valid <= 1'b0;
@@ -119,8 +135,8 @@ module rgl_rx_parse_double #(
     r4_below     <= r3_below;
     r4_cross     <= r3_cross;
     r4_exact     <= r3_exact;
-    r4_node_exit      <= r3_node_exit;
-    r4_near      <= r3_near;
+    r4_node_exit <= r3_node_exit;
+    r4_reach     <= r3_reach;
     r4_mid       <= {r3_ptr24, r3_ptr16, r3_ptr8};
     r4_far       <= r3_ptr32;
     r4_short_end <= r3_short_end;

@@ -1,5 +1,8 @@
 +incdir+rtl
 rtl/rgl_ram_1rw.v
+rtl/rgl_rx_parse_decode.v
+rtl/rgl_rx_parse_double.v
+rtl/rgl_rx_parse_chain.v
 rtl/rgl_rx_parse.v
 rtl/rgl_rx_beat_decode.v
 rtl/rgl_rx_beat_parse.v
