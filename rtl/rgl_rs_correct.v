@@ -35,40 +35,49 @@ module rgl_rs_correct #(
     end
   endfunction
 
-  // SYNDROMES
-  wire [7:0] syndrome0;
-  wire [7:0] syndrome1;
+  // SYNDROMES AND NIBBLE PARITIES
+  // Bit q of alpha^d * S0 is the parity of S0 under row q of a constant matrix, taken as
+  // the parity of its low nibble plus that of its high nibble. Each of the 30 nibble
+  // parities is a tree of its own over the codeword, and S0 is eight of them. Taken as a
+  // few gates after S0 instead, they waited on the buffer tree of S0, which also drives
+  // every corrected byte, and the correction missed the clock.
+  wire [15:0] parity_low;  // bit m: parity of S0[3:0] & m
+  wire [15:0] parity_high;  // bit m: parity of S0[7:4] & m
+  wire [ 7:0] syndrome0;
+  wire [ 7:0] syndrome1;
 
+  genvar m;
   genvar q;
   genvar s;
   generate
+    for (m = 0; m < 16; m = m + 1) begin : g_nibble
+      localparam [3:0] MASK = m;
+      assign parity_low[m]  = ^(codeword &{SYMBOLS{4'b0000, MASK}});
+      assign parity_high[m] = ^(codeword &{SYMBOLS{MASK, 4'b0000}});
+    end
+
     for (q = 0; q < 8; q = q + 1) begin : g_syndrome
-      localparam [8*SYMBOLS-1:0] S0_MASK = {SYMBOLS{8'h01 << q}};
       localparam [8*SYMBOLS-1:0] S1_MASK = s1_mask(q);
-      assign syndrome0[q] = ^(codeword & S0_MASK);
       assign syndrome1[q] = ^(codeword & S1_MASK);
     end
   endgenerate
 
+  assign syndrome0 = {
+    parity_high[8],
+    parity_high[4],
+    parity_high[2],
+    parity_high[1],
+    parity_low[8],
+    parity_low[4],
+    parity_low[2],
+    parity_low[1]
+  };
   assign syndrome0_set = |syndrome0;
   assign syndrome1_set = |syndrome1;
 
   // LOCATE AND CORRECT
-  // Symbol s of degree d is in error when alpha^d * S0 equals S1. Bit q of alpha^d * S0 is
-  // the parity of S0 under row q of the constant matrix, taken as the parity of the low
-  // nibble plus that of the high nibble. The 30 nibble parities are shared by every symbol,
-  // so S0 drives a few gates instead of a multiplier per symbol.
-  wire [15:0] parity_low;  // bit m: parity of S0[3:0] & m
-  wire [15:0] parity_high;  // bit m: parity of S0[7:4] & m
-
-  genvar m;
+  // Symbol s of degree d is in error when alpha^d * S0 equals S1.
   generate
-    for (m = 0; m < 16; m = m + 1) begin : g_nibble
-      localparam [3:0] MASK = m;
-      assign parity_low[m]  = ^(syndrome0[3:0] & MASK);
-      assign parity_high[m] = ^(syndrome0[7:4] & MASK);
-    end
-
     for (s = 0; s < SYMBOLS; s = s + 1) begin : g_symbol
       localparam [63:0] MATRIX = gf_const_matrix(gf_alpha_pow(SYMBOLS - 1 - s));
       wire [7:0] expected;
