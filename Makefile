@@ -48,20 +48,12 @@ endif
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-# top-bad_limit_link_lost_traffic, top-link_loss_mid_flit: a bad init flit
-# after a link exit in the middle of a flit. top-link_down_l0p: the link does
-# not come back after a link exit during an L0p change. top-link_down_traffic:
-# packets delivered in the cycle the receiver leaves active.
-# top-rx_rate_after_stall: the ring path drains below the flit rate (README,
-# known issues). small-regs_* and small-credits_update_loss: the register tests
-# refuse the small build. small-replay_limit_retrain,
-# small-cover_init_link_lost, small-ring_drain_arrival: see the README's known
-# issues.
-KNOWN_FAIL ?= top-bad_limit_link_lost_traffic top-link_loss_mid_flit \
-  top-link_down_l0p top-link_down_traffic top-rx_rate_after_stall \
-  $(addprefix small-,regs_map regs_counters regs_retrain regs_interrupts regs_collisions \
-  regs_init_epoch credits_update_loss replay_limit_retrain \
-  cover_init_link_lost ring_drain_arrival)
+# top-link_loss_mid_flit, top-link_down_l0p, top-link_down_traffic: the
+# testbench does not yet follow the link-exit rules of the specification
+# (README, known issues). small-ring_drain_arrival: the test's sweep ignores
+# the small build's slot phase.
+KNOWN_FAIL ?= top-link_loss_mid_flit top-link_down_l0p top-link_down_traffic \
+  small-ring_drain_arrival
 export KNOWN_FAIL
 
 # MUTANTS
