@@ -13,6 +13,7 @@ memory_map
 
 [files]
 rtl/rgl_defs.vh rtl/rgl_defs.vh
+rtl/rgl_seq.vh rtl/rgl_seq.vh
 rtl/rgl_ram_1rw.v rtl/rgl_ram_1rw.v
 rtl/rgl_replay.v rtl/rgl_replay.v
 dv/formal/rgl_replay_formal.sv dv/formal/rgl_replay_formal.sv
