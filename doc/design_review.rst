@@ -7,7 +7,9 @@ and reported only faults they could show. The first review found twelve
 faults (F1 to F12) and the second six more (S1 to S6). Every fix below is part
 of the design. Two later changes of the architecture, the small build's beat
 datapath and the large build's registered ring read path, were reviewed the
-same way before their RTL (sections below).
+same way before their RTL (sections below). A third, the link-exit rules and
+the L0p switch found by counting frames from the announcement, was reviewed
+only after its RTL had been written (last section).
 
 .. list-table::
    :header-rows: 1
@@ -381,3 +383,155 @@ way.
      - moderate
      - The rule counts every word in either write stage.
      - ring_drain_arrival, formatter unit test
+
+Review of the link-exit rules and L0p arming
+--------------------------------------------
+
+The link-exit rules of the specification and the L0p switch found by
+counting received frames from the flit that carries the announcement were
+reviewed after their RTL, from the specification alone. Rows L1 to L10 are
+faults with a failing case and A1 to A6 are places where two readers would
+build different logic. The figures are for the large build, x16 to x8, with
+an 80-cycle channel. Where the test named is not yet written, the row says
+so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 31 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - L1
+     - A flit inside the 256-flit lead is bad. A receiver that counts only
+       good flits reaches its count late, reads the partner's x8 flits as
+       bad x16 flits and retrains after 32. At 1E-3 this hits about one x16
+       change in four.
+     - moderate
+     - The specification now counts frames, every group of B valid beats at
+       the receive width, good or bad and of any kind. The RTL already
+       counted the striper's frames.
+     - l0p_during_replay (a bad flit in each lead)
+   * - L2
+     - ``phy_link_up`` falls at B while it is armed and the PHY drops 30
+       whole flits. The framing is kept, so B's count ends 30 frames late
+       and B switches 15 flits after A, or a beat out of phase for good.
+     - moderate
+     - An exit from active while the transmitter has a switch pending or the
+       receiver is armed pulses ``phy_retrain`` in the next cycle, so
+       framing restarts at full width at both ends.
+     - link_down_l0p
+   * - L3
+     - B is armed when it leaves active. Keeping the arm is wrong if its
+       echo never left, and dropping it is wrong if the echo did, and in
+       both cases the link loops on bad flits until the bad-flit limit.
+     - moderate
+     - As L2. An armed receiver at the exit always retrains, so whether the
+       echo left no longer matters.
+     - link_down_l0p
+   * - L4
+     - An announcement rides in a flit whose link payload was formed before
+       the exit and whose last beat leaves after it. One reading abandons
+       the change and another switches on the echo.
+     - moderate
+     - The switch is pending from the cycle the link payload of the first
+       announcement is formed, and an exit then retrains (L2). The formed
+       cycle is defined at the ports.
+     - link_down_l0p (exit in phase 2, announcement sent)
+   * - L5
+     - An echo reaches A in a non-init flit after A left active. Link state
+       said it is ignored and L0p said it is acted on, so the two readings
+       disagree on the switch.
+     - moderate
+     - L0p messages, echoes included, are acted on only while active. With
+       the retrain of L2 no switch depends on a late echo.
+     - link_down_l0p
+   * - L6
+     - The epoch bit was not defined. If it flips per announced change, a
+       change lost in a link exit leaves the next one with the partner's
+       last epoch, and it is announced again without end.
+     - moderate
+     - Defined as the RTL had it: epoch 0 after reset, flipped each time
+       the transmitter switches, kept by a change announced again or
+       abandoned, and either epoch accepted after a framing restart.
+     - l0p_widths_a, l0p_retrain_mid; a change abandoned in a link exit then
+       a second change is not yet tested (link_down_l0p_epoch)
+   * - L7
+     - The held ``m_rx`` beat ends 8 posted packets and is taken in the next
+       session. Its returns would raise the new limits by 8 headers and 64
+       data credits that cover no ring space.
+     - moderate
+     - No RTL change. The formatter already clears the held beat's credit
+       flag at the exit and the abort segment has none. The specification
+       now says so, and that ``m_rx_np_done`` is not owed for that beat and
+       is ignored while not active.
+     - link_down_traffic with ``m_rx_ready`` held low across the next
+       bring-up (to be added)
+   * - L8
+     - Flits whose link payload was formed before the exit leave as
+       non-init flits after it, against two statements that only init
+       flits and messages are sent while not active. "Formed" was not
+       defined, least of all at x1.
+     - minor
+     - The link payload is formed two cycles after the share cycle of the
+       beat that carries byte 236 (beat 14 at x1). Both statements carry
+       the exception, and such a flit is discarded with the session.
+     - link_loss_mid_flit
+   * - L9
+     - Twenty beats lost at x16 are twenty whole flits. The receiver stays
+       in step and never retrains, against the statement that every flit is
+       then bad.
+     - minor
+     - The specification separates whole-flit losses, which leave the
+       receiver in step and its count behind, from others.
+     - link_down_traffic, bad_limit_link_lost_traffic
+   * - L10
+     - ``phy_lane_idle`` for the receive side was written in the receiver's
+       own flit index, which after a whole-flit loss is behind the sender's.
+     - minor
+     - Written in frames counted from the carrier, as the RTL does.
+     - l0p_idle_slots, l0p_widths_a
+   * - A1
+     - After a link exit the directions could differ, and a receiver taking
+       B from the width in force shown in ``STATUS`` counts the wrong lead.
+     - minor
+     - B is the receive width in force when the carrier arrives. With L2 the
+       directions no longer differ after an exit.
+     - l0p_widths_a, l0p_widths_b
+   * - A2
+     - A second announcement of the same epoch arrives while armed.
+     - minor
+     - It re-arms from its own carrier, as the RTL did.
+     - not yet tested; it needs a carrier lost after the echo
+       (l0p_rearm)
+   * - A3
+     - "The echo has arrived before the index" named no cycle.
+     - minor
+     - The echo must take effect no later than two cycles before the first
+       share cycle of the switch flit.
+     - l0p_corrupt (echo lost, announced again); the two-cycle edge itself
+       is not yet tested (l0p_echo_edge)
+   * - A4
+     - The order of L0p messages due for one flit was not given, and a
+       delayed announcement moves its index.
+     - minor
+     - Echo, ack or reject, announce, wake-ready, request. A message that
+       becomes due while another waits goes after it.
+     - l0p_crossing, cover_crossing_same_width; the order is not checked
+       on its own
+   * - A5
+     - Whether a packet that starts in the held beat counts as delivered.
+     - minor
+     - Packets that end in the held beat are delivered. One that starts or
+       continues in it is the open packet and ends with the abort segment.
+     - link_down_traffic
+   * - A6
+     - When init starts after a fall of ``phy_link_up`` with ``phy_ready``
+       high.
+     - minor
+     - The block is down in the exit cycle and enters init in the cycle
+       after the first in which ``phy_ready`` and ``phy_link_up`` are both
+       high, as the RTL does.
+     - link_down_traffic, bad_limit_link_lost_traffic

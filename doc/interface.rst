@@ -658,6 +658,12 @@ Beat *k* of a slot leaves on ``phy_tx_data`` exactly 3 cycles after share
 cycle *k* on the large build and exactly 6 cycles after it on the small
 build.
 
+The link-payload share cycle of a slot is the share cycle of the beat that
+carries byte 236, which is the last beat at every width but x1, where it is
+beat 14. The link payload, with its message, sequence number and kind, is
+formed two cycles after it, so 1 cycle (large) or 4 cycles (small) before
+that beat is on ``phy_tx_data``.
+
 Placement rule. In share cycle *k* of a new-data slot, the packer places
 min(size of share *k*, A) words, where A counts the words queued from earlier
 beats plus the words of the beat accepted in the cycle before, in stream
@@ -796,10 +802,13 @@ The block is in one of three link states, down, init and active, shown in
 
 Bring-up. After reset the block is down. It pulses ``phy_retrain`` in the
 second cycle after reset ends (the first cycle in which a register can have
-left its reset value), waits until ``phy_ready`` has been low and is
-high again, and then enters init. The retrain makes the partner restart its
+left its reset value) and waits until ``phy_ready`` has been low. It enters
+init in the cycle after the first cycle in which ``phy_ready`` and
+``phy_link_up`` are both high again. The retrain makes the partner restart its
 framing too, so a reset of one end alone never leaves the link out of step.
-In down and init every flit sent is an init flit. The block enters active on
+In down and init every flit sent is an init flit, apart from a flit whose
+link payload was formed while the block was still active (see Leaving
+active). The block enters active on
 a good flit that carries an init message with heard = 1 and echo equal to its
 own epoch. This is normally an init flit. It can also be a non-init flit,
 because a block that is active sends its link-init message in non-init flits
@@ -809,8 +818,9 @@ gives the partner's epoch. The echo keeps a block from going active on an
 answer meant for an earlier session, such as an init flit still in the
 channel after an init time-out. The link-init message keeps it from taking
 stale data of the previous session as an answer.
-In init the sequence, acknowledgement, nak and credit fields of non-init
-flits are ignored.
+In init the sequence, acknowledgement, nak, credit and L0p fields of
+non-init flits are ignored. In down every received flit is ignored, apart
+from the bad-flit count.
 
 On entering active, sequence numbers, acknowledgements, credit counts and
 limits start from zero and ``INT_STATUS`` bit 0 is set. The first credit
@@ -839,21 +849,30 @@ segment that has end and abort set (its data and empty are not defined). The
 rest of a packet that is open on ``s_tx`` is accepted and dropped, so
 ``s_tx_ready`` is high for the beats of that packet up to its end and low
 otherwise. A packet started in the beat that ends the open one is dropped as
-well, and beats go on being accepted and dropped until no packet is open. If
-the cause is a good init flit or the init time-out, the block enters init at
-once. A fall of ``phy_link_up`` in any state takes the link
-down, and it enters init when ``phy_ready`` is high again, without a retrain
-request. The framing is kept across the fall. If beats were lost while
-``phy_link_up`` was low, the receiver is out of step with the flits and finds
-every flit bad, and the bad-flit limit then asks for retraining, which
+well, and beats go on being accepted and dropped until no packet is open.
+
+Whatever the cause, the block is down in the exit cycle and enters init in
+the cycle after the first cycle, from the exit cycle on, in which
+``phy_ready`` and ``phy_link_up`` are both high. A fall of ``phy_link_up``
+in init takes the block down in the same way. An exit with ``phy_ready``
+high keeps the framing and asks for no retraining, unless an L0p change is
+in progress (see L0p). Beats that the PHY loses while ``phy_link_up`` is low
+are lost with the session. If they make up a whole number of flits at the
+receive width, the receiver stays in step with the flits and its flit count
+falls behind the partner's by that number. Otherwise it is out of step and
+finds every flit bad, and the bad-flit limit then asks for retraining, which
 restarts the framing of both ends.
 
 The block leaves active in the first cycle in which ``STATUS`` shows another
 link state. For a fall of ``phy_link_up`` that is the cycle after the first
 cycle in which it is low. A flit that has started on ``phy_tx_data`` by then
 is sent whole, and its CRC and parity cover the bytes of all its beats as
-sent. If its link payload is formed after the exit, it goes out as an init
-flit, and its payload region keeps the words that it started with.
+sent. If its link payload is formed in the exit cycle or later, it goes out
+as an init flit, and its payload region keeps the words that it started
+with. If its link payload was formed before the exit, it goes out as the
+payload or NOP flit that it was, with its sequence number, acknowledgement
+and message. It belongs to the ending session and is discarded from the
+replay buffer with it.
 
 Bad-flit limit. The block counts received flits that are bad (see Reed-Solomon
 FEC), in every link state. A good flit and a fall of ``phy_ready`` clear the
@@ -868,7 +887,8 @@ non-init flits and goes down. Both ends then init and become active again.
 
 Retraining. The block asks for retraining when the replay limit is reached,
 when ``BAD_LIMIT`` received flits in a row are bad, when software writes
-``CONTROL`` bit 0, and after reset. Retraining (a fall of
+``CONTROL`` bit 0, when it leaves active during an L0p change as given under
+L0p, and after reset. Retraining (a fall of
 ``phy_ready`` while active, for any cause, including a lane drop) loses
 whatever is in the channel. Framing restarts on both paths as described under
 PHY lanes, the width returns to full, and a pending L0p change is cancelled.
@@ -901,10 +921,12 @@ clients see the following.
   receive ring, while the receiver is active. Nothing that was accepted before
   the receiver leaves active is delivered after it, because the receiver
   discards its flits and ring at once. The one exception is the beat on
-  ``m_rx`` in the cycle the receiver leaves active. The receive handshake
-  holds it until it is taken, and its packets count as delivered before the
-  exit. No later beat carries a packet of that session, apart from the
-  segment that ends an open packet with abort.
+  ``m_rx`` in the exit cycle. The receive handshake holds it until it is
+  taken, however long that is, and the packets that end in it count as
+  delivered before the exit. A packet that starts or continues in it
+  without ending is the open packet of the next bullet. No later beat
+  carries a packet of that session, apart from the segment that ends an
+  open packet with abort, which follows the held beat.
 * Abort. A packet open on ``m_rx`` when the receiver leaves active ends with
   end and abort set. It is the packet after the last one delivered of its
   session, and it is lost. A packet that the sender's client was still
@@ -918,7 +940,13 @@ clients see the following.
   from its pool sizes, the client must not pulse ``m_rx_np_done`` for a
   request of an earlier session once the new session has started. It drops
   the releases it still owes when the receiver leaves active (``INT_STATUS``
-  bit 1).
+  bit 1), and owes none for requests in the beat held across the exit.
+  Pulses of ``m_rx_np_done`` while the block is not active are ignored.
+* Credits of the held beat. The beat held on ``m_rx`` in the exit cycle and
+  the abort segment return no credits, whenever they are taken, because the
+  receiver's limits for the next session start from its pool sizes with an
+  empty ring. A beat returns credits only if it is taken in the session in
+  which it was loaded onto ``m_rx``.
 * Every packet accepted once both ends are active again is delivered, unless
   the link goes down again before it is.
 
@@ -1111,20 +1139,34 @@ op         name          meaning                                      fields
   each end counts its own request done.
 * After the ack, each transmitter announces the flit index at which it
   switches, with the change's epoch bit. The announced index is the index of
-  the flit that carries the announcement plus 256/B, where B is the number of
-  beats per flit at the width in force, so the lead is 256 cycles at every
-  width, longer than the 175-cycle round trip.
+  the flit that carries the announcement (the carrier) plus 256/B, where B
+  is the number of beats per flit at the width in force, so the lead is 256
+  cycles at every width, longer than the 175-cycle round trip.
   The flit index is the count of flits sent since framing last restarted,
-  modulo 1,024, and the flit with that index is the first at the new width.
-  The partner's receiver arms for the index and echoes it. It finds the
-  flit with that index by counting the flits it receives from the one that
-  carries the announcement, which is 256/B flits before it. Flits lost in
-  the channel while ``phy_link_up`` was low, before the announcement, thus
-  leave the switch of both ends on the same flit. The transmitter
-  switches only if the echo has arrived before the index, and otherwise
-  announces a new index. An announcement whose epoch equals that of the last
-  change the receiver carried out since framing restarted is ignored. It is
-  not armed or echoed, and does not count as the partner's wake-ready.
+  modulo 1,024. The flit with the announced index is the switch flit, the
+  first at the new width.
+* The partner's receiver arms in R4 of a good carrier received while active,
+  and echoes the index. It does not use its own flit index. It finds the
+  switch flit by counting flit frames from the carrier on, where a frame is
+  every group of B valid beats at the receive width, whatever the flit's
+  kind and whether it is good or bad. B is the beats per flit of the receive
+  width in force when the carrier arrives, and the switch flit is the
+  (256/B)th frame after the carrier. Whole flits lost in the channel before
+  the carrier thus leave the switch of both ends on the same flit. The
+  receiver is armed from R4 + 1 of the carrier up to and including R1 of the
+  last frame before the switch flit. A new announcement accepted while armed
+  re-arms from its own carrier and replaces the earlier one.
+* The transmitter switches at the switch flit if the echo has taken effect
+  (R4) no later than two cycles before the flit's first share cycle.
+  Otherwise it sends the flit at the old width and announces again, from a
+  later carrier, with the same epoch.
+* The first change after reset carries epoch 0, and the epoch flips each
+  time the transmitter switches width. A change that is announced again or
+  abandoned keeps its epoch. The receiver ignores an announcement whose
+  epoch equals that of the last switch it made since its framing last
+  restarted. Such an announcement is not armed or echoed, and does not count
+  as the partner's wake-ready. A receiver that has made no switch since its
+  framing restarted accepts either epoch.
 * To grow, the block first wakes the lanes (clears their ``phy_lane_idle``),
   waits for their ``phy_lane_ready``, sends wake-ready, and announces only
   after wake-ready has been both sent and received.
@@ -1132,19 +1174,28 @@ op         name          meaning                                      fields
   ``phy_lane_idle`` once neither direction uses it. The transmit side uses it
   up to and including the cycle in which this end's last beat at the old
   width is on ``phy_tx_data``. The receive side uses it up to and including
-  R1 of the last flit that this end receives at the old width (the flit
-  before the armed index). So ``phy_lane_idle`` rises exactly in the cycle
-  after the later of the two, and no earlier than that.
+  R1 of the last frame before the switch flit, counted from the carrier as
+  above. So ``phy_lane_idle`` rises exactly in the cycle after the later of
+  the two, and no earlier than that.
 * Traffic flows at the old width until the switch. Each change from x16 to x8
   and back under saturating traffic costs at most two idle flit slots.
 * If the echo is lost the ends disagree, the resulting bad flits end in
   retraining, and retraining restarts both ends at full width.
-* A fall of ``phy_link_up``, or any other exit from active while ``phy_ready``
-  stays high, keeps the framing. A request or wake in progress is abandoned.
-  A switch already announced is made at its index if its echo arrives first,
-  and otherwise abandoned at the index. Echoes are acted on in every link
-  state, announcements only while active. The two directions may then differ
-  until the next change, and a request for the partner's own width is acked.
+* Received L0p messages, echoes included, are acted on only while active.
+* Link exit. An exit from active in cycle E while ``phy_ready`` is high (a
+  fall of ``phy_link_up``, a good init flit after a non-init flit, or the
+  init time-out) ends the change in progress at this end. A request, answer,
+  wake or announcement in progress is abandoned, and the transmitter makes
+  no switch whose switch flit has its first share cycle after E. If in E
+  the transmitter has a switch pending or the receiver is armed, the block
+  pulses ``phy_retrain`` in E + 1, because flits lost in the channel around
+  the exit can put the partner's switch on another flit. The transmitter has
+  a switch pending from the cycle in which the link payload of its first
+  announcement of the change is formed up to and including the cycle in
+  which the first beat of the switch flit is on ``phy_tx_data``. Until
+  ``phy_ready`` falls, an armed receiver keeps counting frames and switches
+  at its count. Retraining then restarts both ends at full width. An exit
+  with no switch pending and no arm keeps the widths in force.
 * Outcomes are counted only by the end whose request the change is (the
   winner of crossing requests, or both ends when both win). That end counts a completed change in
   ``L0P_DONE`` and an abandoned one in ``L0P_ABANDONED``, for every cause of
@@ -1334,7 +1385,8 @@ bit  name        set when
 1    LINK_DOWN   the link leaves active
 2    BAD_FLIT    a received flit is bad
 3    REPLAY      the replay timer expires
-4    RETRAIN     retraining is requested by the replay or bad-flit limit or by software
+4    RETRAIN     retraining is requested by the replay or bad-flit limit, by software
+                 or by a link exit during an L0p change
 5    L0P_DONE    an L0p change that this end requested completes
 6    L0P_FAIL    an L0p request of this end is rejected or abandoned
 7    PROTOCOL    a protocol error is counted
@@ -1363,8 +1415,9 @@ index  offset   name                counts
 11     0x12C    GBN_RESENDS         flits resent in a go-back-N
 12     0x130    TIMER_EXPIRIES      replay timer expiries
 13     0x134    RETRAINS            retrain requests from the replay limit, the
-                                    bad-flit limit or software (not the request
-                                    after reset)
+                                    bad-flit limit, software or a link exit
+                                    during an L0p change (not the request after
+                                    reset)
 14     0x138    L0P_DONE            own L0p requests completed
 15     0x13C    L0P_REJECTED        L0p requests rejected, locally or by the partner
 16     0x140    L0P_ABANDONED       own L0p requests abandoned
@@ -1419,8 +1472,11 @@ must accept either order.
      - held, because the room test applies only above the highest held number
    * - messages competing for one flit
      - nak and held range first, then L0p, then credit updates. The order
-       between naks and held ranges is free. While the link is not active only
-       init messages are sent.
+       between naks and held ranges is free. Among L0p messages the order is
+       echo, ack or reject, announce, wake-ready, request, and one that becomes
+       due while another is waiting for a flit goes after it. While the link
+       is not active only init messages are sent, apart from the flit whose
+       link payload was formed before the exit.
    * - credit charge and credit update for one pool in one cycle
      - both applied
    * - credit return and update being sent for one pool in one cycle
@@ -1435,7 +1491,7 @@ must accept either order.
      - the new value is used from the next start of that timer or interval.
        Whether a running count sees it is free.
    * - two retrain requests in one cycle (software, replay limit, bad-flit
-       limit, after reset)
+       limit, link exit during an L0p change, after reset)
      - one ``phy_retrain`` pulse, counted once
    * - software L0p request while one is in progress or a partner request is
        being answered
@@ -1449,6 +1505,9 @@ must accept either order.
    * - retraining during an L0p change
      - the change is cancelled and counted as abandoned by the requesting
        end only, and the width returns to full
+   * - link exit during an L0p change
+     - the change ends at this end, and the block asks for retraining if its
+       transmitter has a switch pending or its receiver is armed
    * - a good non-init flit in the cycle the init time-out expires
      - the flit wins and the link stays active
    * - good init flit while active, before any good non-init flit
