@@ -206,12 +206,13 @@ module rgl_link #(
   wire                   wc_ev_l0p_done;
   wire                   wc_ev_l0p_rejected;
   wire                   wc_ev_l0p_abandoned;
+  wire                   wc_retrain_req;         // one cycle, link exit during a change
 
   // EVENTS TO COUNTERS
   wire [`RGL_COUNTERS-1:0] events;
 
   assign s_tx_credit_ready = fc_credit_ready;
-  assign phy_retrain = fc_retrain_req | rp_retrain_req | rg_retrain_req;
+  assign phy_retrain = fc_retrain_req | rp_retrain_req | rg_retrain_req | wc_retrain_req;
 
   assign events[`RGL_CNT_TX_FLITS] = tp_ev_tx_flit;
   assign events[`RGL_CNT_TX_NOPS] = tp_ev_tx_nop;
@@ -226,7 +227,8 @@ module rgl_link #(
   assign events[`RGL_CNT_SEL_RESENDS] = rp_ev_sel_resend;
   assign events[`RGL_CNT_GBN_RESENDS] = rp_ev_gbn_resend;
   assign events[`RGL_CNT_TIMER_EXPIRIES] = rp_ev_timer_expiry;
-  assign events[`RGL_CNT_RETRAINS] = rp_ev_retrain | rg_retrain_req | fc_ev_bad_retrain;
+  assign events[`RGL_CNT_RETRAINS] = rp_ev_retrain | rg_retrain_req | fc_ev_bad_retrain |
+      wc_retrain_req;
   assign events[`RGL_CNT_L0P_DONE] = wc_ev_l0p_done;
   assign events[`RGL_CNT_L0P_REJECTED] = wc_ev_l0p_rejected;
   assign events[`RGL_CNT_L0P_ABANDONED] = wc_ev_l0p_abandoned;
@@ -421,7 +423,8 @@ module rgl_link #(
       .l0p_outcome      (wc_l0p_outcome),
       .ev_l0p_done      (wc_ev_l0p_done),
       .ev_l0p_rejected  (wc_ev_l0p_rejected),
-      .ev_l0p_abandoned (wc_ev_l0p_abandoned)
+      .ev_l0p_abandoned (wc_ev_l0p_abandoned),
+      .retrain_req      (wc_retrain_req)
   );
 
   // RECEIVE PATH
@@ -578,7 +581,7 @@ module rgl_link #(
       .ev_link_down       (fc_ev_link_down),
       .ev_bad_flit        (fe_ev_bad),
       .ev_replay          (rp_ev_timer_expiry),
-      .ev_retrain         (rp_ev_retrain | rg_retrain_req | fc_ev_bad_retrain),
+      .ev_retrain         (rp_ev_retrain | rg_retrain_req | fc_ev_bad_retrain | wc_retrain_req),
       .ev_l0p_done        (wc_ev_l0p_done),
       .ev_l0p_fail        (wc_ev_l0p_rejected | wc_ev_l0p_abandoned),
       .ev_protocol        (fc_ev_protocol | up_ev_protocol),

@@ -28,6 +28,7 @@ module rgl_width_arm #(
 
     // RECEIVE WIDTH
     output wire                    rx_switch,
+    output wire                    rx_armed,   // up to R1 of the last frame before the switch
     output wire [`RGL_WIDTH_W-1:0] rx_width,
     output wire [       LANES-1:0] rx_lanes
 );
@@ -103,11 +104,10 @@ module rgl_width_arm #(
     announced_next = announced_reg;
 
     if (link_lost) begin
-      // An echo that never left cannot make the partner switch.
+      // The exit asks for retraining while armed, and until the PHY takes the framing down the
+      // arm goes on counting. No echo leaves once the link is not active.
       echo_pend_next = 1'b0;
-      if (echo_unsent) begin
-        armed_next = 1'b0;
-      end else if (rx_switch) begin
+      if (rx_switch) begin
         armed_next = 1'b0;
         done_valid_next = 1'b1;
         done_epoch_next = arm_epoch_reg;
@@ -189,6 +189,7 @@ module rgl_width_arm #(
   ) : {LANES{1'b0}}) | (armed_reg ? lane_mask(
       arm_code_reg
   ) : {LANES{1'b0}});
+  assign rx_armed = armed_reg | rx_moving_reg;
   assign rx_width = rx_width_reg;
   assign echo_pending_next = echo_pend_next;
   assign echo_code_next = arm_code_next;

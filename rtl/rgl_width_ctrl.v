@@ -56,7 +56,8 @@ module rgl_width_ctrl #(
     output wire [             1:0] l0p_outcome,
     output wire                    ev_l0p_done,
     output wire                    ev_l0p_rejected,
-    output wire                    ev_l0p_abandoned
+    output wire                    ev_l0p_abandoned,
+    output wire                    retrain_req
 );
 
   `include "rgl_width.vh"
@@ -129,8 +130,8 @@ module rgl_width_ctrl #(
   reg own_next;
   reg partner_wake_reg;
   reg partner_wake_next;
-  reg lost_reg;  // the link left active after the announcement
-  reg lost_next;
+  reg announced_reg;  // an announcement of this change has been formed
+  reg announced_next;
   reg start_valid;  // a change starts towards start_code
   reg [`RGL_WIDTH_W-1:0] start_code;
 
@@ -159,7 +160,7 @@ module rgl_width_ctrl #(
       .clk            (clk),
       .rst_n          (rst_n),
       .phy_ready      (phy_ready),
-      .announcing     (state_reg == ST_ANNOUNCE),
+      .announcing     ((state_reg == ST_ANNOUNCE) & active),
       .announce_index (announce_index_reg),
       .echo_ok        (echo_ok_reg),
       .target         (target_reg),
@@ -180,7 +181,6 @@ module rgl_width_ctrl #(
   wire rx_reject;
   wire rx_announce;
   wire rx_echo;
-  wire rx_echo_any;
   wire rx_wake;
   wire [`RGL_WIDTH_W-1:0] rx_code;
   wire rx_prio;
@@ -204,7 +204,6 @@ module rgl_width_ctrl #(
       .rx_reject     (rx_reject),
       .rx_announce   (rx_announce),
       .rx_echo       (rx_echo),
-      .rx_echo_any   (rx_echo_any),
       .rx_wake       (rx_wake),
       .rx_code       (rx_code),
       .rx_prio       (rx_prio),
@@ -254,6 +253,7 @@ module rgl_width_ctrl #(
 
   // RECEIVE SIDE
   wire rx_announce_new;
+  wire rx_armed;
   wire [LANES-1:0] rx_lanes;
 
   rgl_width_arm #(
@@ -276,6 +276,7 @@ module rgl_width_ctrl #(
       .echo_epoch_next  (echo_epoch_next),
       .echo_index_next  (echo_index_next),
       .rx_switch        (rx_switch),
+      .rx_armed         (rx_armed),
       .rx_width         (rx_width),
       .rx_lanes         (rx_lanes)
   );
@@ -296,7 +297,7 @@ module rgl_width_ctrl #(
     wake_sent_next = wake_sent_reg | taken_type[MT_WAKE];
     own_next = own_reg;
     partner_wake_next = partner_wake_reg;
-    lost_next = lost_reg;
+    announced_next = announced_reg | taken_type[MT_ANNOUNCE];
     pend_next = pend_reg & ~taken_type[5:2];
     start_valid = 1'b0;
     start_code = target_reg;
@@ -304,45 +305,10 @@ module rgl_width_ctrl #(
     ev_rejected_next = 1'b0;
     ev_abandoned_next = 1'b0;
 
-    if (link_lost) begin
-      // Link loss without retraining: the framing goes on, so a switch that may have been
-      // echoed is still made at its index in both directions, or both ends would be out of
-      // step with no retraining to bring them back. Only the negotiation ends here. An
+    if (cancel) begin
+      // A link exit or retraining ends every change here. An exit with a switch pending asks
+      // for retraining below, which brings the partner back to full width as well. An
       // abandon is counted only by the end whose request the change is.
-      if (state_reg == ST_REQUEST || (state_reg == ST_WAKE && own_reg)) begin
-        outcome_next = OUT_ABANDONED;
-        ev_abandoned_next = 1'b1;
-      end
-      if (l0p_req) begin
-        outcome_next = OUT_REJECTED;
-        ev_rejected_next = 1'b1;
-      end
-      if (state_reg != ST_ANNOUNCE) state_next = ST_IDLE;
-      pend_next = 4'd0;
-      partner_wake_next = 1'b0;
-      req_sent_next = 1'b0;
-
-      if (state_reg == ST_ANNOUNCE) begin
-        lost_next = 1'b1;
-        if (rx_echo_any && echo_match) echo_ok_next = 1'b1;
-        if (switch_now) begin
-          state_next = ST_IDLE;
-          if (own_reg) begin
-            outcome_next = OUT_DONE;
-            ev_done_next = 1'b1;
-          end
-          epoch_next = ~epoch_reg;
-        end else if (at_switch_point) begin
-          // no announcement can go out until the link is active again
-          state_next = ST_IDLE;
-          if (own_reg) begin
-            outcome_next = OUT_ABANDONED;
-            ev_abandoned_next = 1'b1;
-          end
-        end
-      end
-    end else if (cancel) begin
-      // Retraining: framing restarts at full width and every change is dropped.
       if (state_reg == ST_REQUEST ||
           ((state_reg == ST_WAKE || state_reg == ST_ANNOUNCE) && own_reg)) begin
         outcome_next = OUT_ABANDONED;
@@ -479,16 +445,6 @@ module rgl_width_ctrl #(
             epoch_next = ~epoch_reg;
             partner_wake_next = 1'b0;
             pend_next[MT_ANNOUNCE] = 1'b0;
-          end else if (at_switch_point && lost_reg) begin
-            // The link left active since the announcement: the partner may never have armed,
-            // and the switch is abandoned at its index as during the loss itself.
-            state_next = ST_IDLE;
-            if (own_reg) begin
-              outcome_next = OUT_ABANDONED;
-              ev_abandoned_next = 1'b1;
-            end
-            partner_wake_next = 1'b0;
-            pend_next[MT_ANNOUNCE] = 1'b0;
           end else if (at_switch_point) begin
             // No echo before the index: announce a later one.
             announce_index_next = carried_index;
@@ -522,8 +478,7 @@ module rgl_width_ctrl #(
       end
     end
 
-    // a new change starts without the mark of a loss
-    if (state_next != ST_ANNOUNCE) lost_next = 1'b0;
+    if (state_next != ST_ANNOUNCE) announced_next = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -543,7 +498,7 @@ module rgl_width_ctrl #(
       wake_sent_reg <= 1'b0;
       own_reg <= 1'b0;
       partner_wake_reg <= 1'b0;
-      lost_reg <= 1'b0;
+      announced_reg <= 1'b0;
       pend_reg <= 4'd0;
       ev_done_reg <= 1'b0;
       ev_rejected_reg <= 1'b0;
@@ -564,11 +519,32 @@ module rgl_width_ctrl #(
       wake_sent_reg <= wake_sent_next;
       own_reg <= own_next;
       partner_wake_reg <= partner_wake_next;
-      lost_reg <= lost_next;
+      announced_reg <= announced_next;
       pend_reg <= pend_next;
       ev_done_reg <= ev_done_next;
       ev_rejected_reg <= ev_rejected_next;
       ev_abandoned_reg <= ev_abandoned_next;
+    end
+  end
+
+  // RETRAIN ON A LINK EXIT
+  // Whole flits lost around an exit would put the partner's switch on another flit, so an
+  // exit while a switch is pending or armed restarts the framing instead. The transmit side
+  // stays pending until the switch flit's first beat is on phy_tx_data, because the flits
+  // before it can still be lost until then.
+  localparam SWITCH_TAIL = (LANES >= 16) ? 4 : 7;
+
+  reg [SWITCH_TAIL-1:0] switch_tail_reg;
+  reg retrain_reg;
+  wire tx_pending = announced_reg | (|switch_tail_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      switch_tail_reg <= {SWITCH_TAIL{1'b0}};
+      retrain_reg <= 1'b0;
+    end else begin
+      switch_tail_reg <= {switch_tail_reg[SWITCH_TAIL-2:0], switch_now};
+      retrain_reg <= phy_ready & link_reset & (tx_pending | rx_armed);
     end
   end
 
@@ -586,5 +562,6 @@ module rgl_width_ctrl #(
   assign ev_l0p_done = ev_done_reg;
   assign ev_l0p_rejected = ev_rejected_reg;
   assign ev_l0p_abandoned = ev_abandoned_reg;
+  assign retrain_req = retrain_reg;
 
 endmodule

@@ -19,7 +19,6 @@ module rgl_width_msg (
     output wire                    rx_reject,
     output wire                    rx_announce,
     output wire                    rx_echo,
-    output wire                    rx_echo_any,  // also while not active
     output wire                    rx_wake,
     output wire [`RGL_WIDTH_W-1:0] rx_code,
     output wire                    rx_prio,
@@ -75,7 +74,6 @@ module rgl_width_msg (
   assign rx_reject = rx_l0p & (rx_op == `RGL_L0P_OP_REJECT);
   assign rx_announce = rx_l0p & (rx_op == `RGL_L0P_OP_ANNOUNCE);
   assign rx_echo = rx_l0p & (rx_op == `RGL_L0P_OP_ECHO);
-  assign rx_echo_any = rx_l0p_any & (rx_op == `RGL_L0P_OP_ECHO);
   assign rx_wake = rx_l0p & (rx_op == `RGL_L0P_OP_WAKE);
 
   // MESSAGE SELECT

@@ -25,6 +25,7 @@ module rgl_width_ctrl_checker #(
     input logic [             2:0] l0p_state,
     input logic                    ev_l0p_done,
     input logic                    ev_l0p_abandoned,
+    input logic                    retrain_req,
     input logic [            15:0] ack_limit,
     input logic                    rx_lp_valid,
     input logic                    rx_good,
@@ -161,22 +162,20 @@ module rgl_width_ctrl_checker #(
   a_events_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(ev_l0p_done && ev_l0p_abandoned));
 
-  // A link loss without retraining leaves only an announced switch running.
+  // LINK EXIT
+  // Every change ends at an exit from active, and no transmit switch is made after it.
   a_idle_without_link :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_state != `RGL_LINK_ACTIVE |=> l0p_state == 3'd0 || l0p_state == 3'd4);
+      link_state != `RGL_LINK_ACTIVE |=> l0p_state == 3'd0);
 
-  // An announcement made before an exit from active is never followed by another: the switch
-  // is made or abandoned at its index.
-  logic ann_lost;
-  always_ff @(posedge clk) begin
-    if (!rst_n || l0p_state != 3'd4) ann_lost <= 1'b0;
-    else if (link_state != `RGL_LINK_ACTIVE || link_reset) ann_lost <= 1'b1;
-  end
-
-  a_no_announce_after_exit :
+  a_no_switch_after_exit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ann_lost |-> !(msg_valid && msg[`RGL_L0P_OP] == `RGL_L0P_OP_ANNOUNCE));
+      tx_run && $past(tx_run) && link_state != `RGL_LINK_ACTIVE &&
+      $past(link_state) != `RGL_LINK_ACTIVE |-> tx_width == $past(tx_width));
+
+  a_retrain_after_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retrain_req |-> $past(link_reset && phy_ready));
 
   a_idle_without_phy :
   assert property (@(posedge clk) disable iff (!rst_n) !phy_ready |=> l0p_state == 3'd0);
@@ -204,6 +203,7 @@ bind rgl_width_ctrl rgl_width_ctrl_checker #(
     .l0p_state       (l0p_state),
     .ev_l0p_done     (ev_l0p_done),
     .ev_l0p_abandoned(ev_l0p_abandoned),
+    .retrain_req     (retrain_req),
     .ack_limit       (ack_limit),
     .rx_lp_valid     (rx_lp_valid),
     .rx_good         (rx_good),

@@ -14,7 +14,6 @@ module rgl_cover_width_ctrl (
     input wire                     prio,
     input wire                     switch_now,
     input wire                     at_switch_point,
-    input wire                     lost,
     input wire                     rx_req,
     input wire  [`RGL_WIDTH_W-1:0] rx_code,
     input wire                     rx_prio,
@@ -64,7 +63,7 @@ module rgl_cover_width_ctrl (
   // ANNOUNCEMENTS
   c_announce_again :
   cover property (@(posedge clk) disable iff (!rst_n) state == ST_ANNOUNCE && at_switch_point &&
-      !switch_now && !lost);
+      !switch_now);
   c_late_ack : cover property (@(posedge clk) disable iff (!rst_n) late_ack);
 
 endmodule
@@ -78,7 +77,6 @@ bind rgl_width_ctrl rgl_cover_width_ctrl u_cover_width_ctrl (
     .prio            (prio_reg),
     .switch_now      (switch_now),
     .at_switch_point (at_switch_point),
-    .lost            (lost_reg),
     .rx_req          (rx_req),
     .rx_code         (rx_code),
     .rx_prio         (rx_prio),
