@@ -16,6 +16,7 @@ module ctrl_end #(
   wire [7:0] held_repeat;
   wire [7:0] bad_limit;
   wire ev_bad_retrain;
+  wire wc_retrain_req;
 
   // The units of the receive and transmit datapaths are not here, so their events stay low.
   assign events[`RGL_CNT_TX_FLITS] = 1'b0;
@@ -31,7 +32,7 @@ module ctrl_end #(
   assign events[`RGL_CNT_SEL_RESENDS] = 1'b0;
   assign events[`RGL_CNT_GBN_RESENDS] = 1'b0;
   assign events[`RGL_CNT_TIMER_EXPIRIES] = 1'b0;
-  assign events[`RGL_CNT_RETRAINS] = e.rg_retrain_req | ev_bad_retrain;
+  assign events[`RGL_CNT_RETRAINS] = e.rg_retrain_req | ev_bad_retrain | wc_retrain_req;
   assign events[`RGL_CNT_L0P_DONE] = e.ev_l0p_done;
   assign events[`RGL_CNT_L0P_REJECTED] = e.ev_l0p_rejected;
   assign events[`RGL_CNT_L0P_ABANDONED] = e.ev_l0p_abandoned;
@@ -39,7 +40,7 @@ module ctrl_end #(
   assign events[`RGL_CNT_LINK_DOWNS] = e.ev_link_down;
   assign events[`RGL_CNT_GBN_NAKS] = 1'b0;
 
-  assign e.phy_retrain = e.fc_retrain_req | e.rg_retrain_req;
+  assign e.phy_retrain = e.fc_retrain_req | e.rg_retrain_req | wc_retrain_req;
 
   rgl_flow_control #(
       .LANES(LANES)
@@ -112,7 +113,8 @@ module ctrl_end #(
       .l0p_outcome     (e.l0p_outcome),
       .ev_l0p_done     (e.ev_l0p_done),
       .ev_l0p_rejected (e.ev_l0p_rejected),
-      .ev_l0p_abandoned(e.ev_l0p_abandoned)
+      .ev_l0p_abandoned(e.ev_l0p_abandoned),
+      .retrain_req     (wc_retrain_req)
   );
 
   // RECEIVE BEATS TO FLITS
@@ -182,7 +184,7 @@ module ctrl_end #(
       .ev_link_down     (e.ev_link_down),
       .ev_bad_flit      (1'b0),
       .ev_replay        (1'b0),
-      .ev_retrain       (e.rg_retrain_req | ev_bad_retrain),
+      .ev_retrain       (e.rg_retrain_req | ev_bad_retrain | wc_retrain_req),
       .ev_l0p_done      (e.ev_l0p_done),
       .ev_l0p_fail      (e.ev_l0p_rejected | e.ev_l0p_abandoned),
       .ev_protocol      (e.ev_protocol),

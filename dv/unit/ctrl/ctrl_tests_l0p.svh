@@ -484,7 +484,8 @@ class ctrl_l0p_tests extends ctrl_tests;
     int db = b.l0p_dones.size(), ba = b.l0p_abandons.size();
     int downs_lost = lost.downs.size(), downs_other = other.downs.size();
     int ups_lost = lost.ups.size(), ups_other = other.ups.size();
-    int retrains = a.retrains.size() + b.retrains.size(), replay = env.replay_retrains;
+    int retrains_lost = lost.retrains.size(), retrains_other = other.retrains.size();
+    int replay = env.replay_retrains;
     longint drop_t, echo_at_drop, down_t[2];
     int ann_a = a.ann_flits.size(), ann_b = b.ann_flits.size();
     bit reached = 0;
@@ -548,41 +549,33 @@ class ctrl_l0p_tests extends ctrl_tests;
         other.downs.size() - downs_other,
         other.ups.size() - ups_other
         ));
+    // The lost end leaves active one cycle after the fall with its switch pending, so it asks
+    // for retraining in the cycle after that, and nothing else retrains.
     ctrl_log::check(
-        a.retrains.size() + b.retrains.size() == retrains && env.replay_retrains == replay,
-        "A and B rgl_width_ctrl", $sformatf("%s: no retrain", what), "none", $sformatf(
-        "%0d requests, %0d bad-flit runs",
-        a.retrains.size() + b.retrains.size() - retrains,
+        lost.retrains.size() == retrains_lost + 1 && other.retrains.size() == retrains_other &&
+        env.replay_retrains == replay, lost.unit_wc(), $sformatf(
+        "%s: one retrain request by %s for the exit during the change", what, lost.name),
+        "1 request, none by the partner, no bad-flit run", $sformatf(
+        "%0d requests, %0d by the partner, %0d bad-flit runs",
+        lost.retrains.size() - retrains_lost,
+        other.retrains.size() - retrains_other,
         env.replay_retrains - replay
         ));
-    if (point == P_ECHO_SENT) begin
+    if (lost.retrains.size() > retrains_lost)
       ctrl_log::check(
-          lost.echo_t > drop_t && lost.echo_while_inactive, "testbench", $sformatf(
-          "%s: the echo took effect at %s while not active (the case happened)", what, lost.name),
-          "after the fall, not active", $sformatf(
-          "echo at %0d, inactive %0d", lost.echo_t, lost.echo_while_inactive));
-      ctrl_log::note(
-          $sformatf(
-          "%s: echo took effect at %0d in link state %0d", what, lost.echo_t, lost.echo_link_state
-          ));
-    end
-    if (point != P_ANNOUNCE)
-      ctrl_log::check(
-          lost.exp_code == 1, lost.unit_wc(), $sformatf(
-          "%s: the switch of %s, whose echo arrived before its index, is made", what, lost.name),
-          "width code 1", $sformatf("%0d", lost.exp_code));
+          lost.retrains[retrains_lost] == drop_t + 2, lost.unit_wc(), $sformatf(
+          "%s: the retrain request of %s two cycles after phy_link_up fell", what, lost.name),
+          $sformatf("%0d", drop_t + 2), $sformatf("%0d", lost.retrains[retrains_lost]));
+    ctrl_log::check(
+        a.exp_code == 0 && b.exp_code == 0, "A and B rgl_width_ctrl", $sformatf(
+        "%s: retraining returns both transmitters to full width", what), "width codes 0 and 0",
+        $sformatf("%0d and %0d", a.exp_code, b.exp_code));
 
-    // A's own request: done when its transmitter switched, otherwise abandoned
-    if (a.exp_code == 1)
-      ctrl_log::check(
-          a.l0p_dones.size() == da + 1 && a.l0p_abandons.size() == aa, a.unit_wc(), $sformatf(
-          "%s: A's request switched, counted done", what), "1 done 0 abandoned", $sformatf(
-          "%0d done %0d abandoned", a.l0p_dones.size() - da, a.l0p_abandons.size() - aa));
-    else
-      ctrl_log::check(
-          a.l0p_dones.size() == da && a.l0p_abandons.size() == aa + 1, a.unit_wc(), $sformatf(
-          "%s: A's request not switched, counted abandoned", what), "0 done 1 abandoned", $sformatf(
-          "%0d done %0d abandoned", a.l0p_dones.size() - da, a.l0p_abandons.size() - aa));
+    // A's own request ends in the retraining before any switch, so it is abandoned
+    ctrl_log::check(
+        a.l0p_dones.size() == da && a.l0p_abandons.size() == aa + 1, a.unit_wc(), $sformatf(
+        "%s: A's request not switched, counted abandoned", what), "0 done 1 abandoned", $sformatf(
+        "%0d done %0d abandoned", a.l0p_dones.size() - da, a.l0p_abandons.size() - aa));
     // only the requesting end counts the outcome of its change
     ctrl_log::check(
         b.l0p_dones.size() == db && b.l0p_abandons.size() == ba, b.unit_wc(), $sformatf(
@@ -605,7 +598,7 @@ class ctrl_l0p_tests extends ctrl_tests;
 
   task l0p_link_loss();
     l0p_setup();
-    // the long loss lets the echo arrive while the link is down, the short ones while in init
+    // every loss falls while the lost end has its switch pending, so each one retrains
     link_loss_case(P_ANNOUNCE, a, 12, "A loses the link after its announcement");
     link_loss_case(P_ECHO_RX, a, 12, "A loses the link after receiving the echo");
     link_loss_case(P_ECHO_SENT, a, env.delay + 20, "A loses the link after B sent the echo");
