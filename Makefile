@@ -48,17 +48,16 @@ endif
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-# top-bad_limit_link_lost_traffic, top-link_loss_mid_flit: a bad init flit
-# after a link exit in the middle of a flit. top-link_down_l0p: the link does
-# not come back after a link exit during an L0p change. top-link_down_traffic:
+# top-link_loss_mid_flit: after whole flits are lost in a link exit, the
+# testbench finds the receive switch by the receiver's own flit index instead
+# of counting frames from the announcement. top-link_down_traffic:
 # packets delivered in the cycle the receiver leaves active.
 # top-rx_rate_after_stall: the ring path drains below the flit rate (README,
 # known issues). small-regs_* and small-credits_update_loss: the register tests
 # refuse the small build. small-replay_limit_retrain, small-review_reset_idle,
 # small-cover_init_link_lost, small-ring_drain_arrival: see the README's known
 # issues.
-KNOWN_FAIL ?= top-bad_limit_link_lost_traffic top-link_loss_mid_flit \
-  top-link_down_l0p top-link_down_traffic top-rx_rate_after_stall \
+KNOWN_FAIL ?= top-link_loss_mid_flit top-link_down_traffic top-rx_rate_after_stall \
   $(addprefix small-,regs_map regs_counters regs_retrain regs_interrupts regs_collisions \
   regs_init_epoch credits_update_loss replay_limit_retrain review_reset_idle \
   cover_init_link_lost ring_drain_arrival)

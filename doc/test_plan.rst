@@ -134,7 +134,7 @@ yet, and known means that it runs and fails for a listed known issue.
    * - bad_limit_link_lost_traffic
      - the same fall of ``phy_link_up`` at x4 with both sources running,
        placed in the middle of one of the falling end's flits on ``phy_tx``
-     - known
+     - passes
    * - goodput
      - 1E-3 uncorrectable flits on a 174-cycle round trip, goodput at least
        99% of the error-free figure
@@ -257,7 +257,7 @@ yet, and known means that it runs and fails for a listed known issue.
    * - link_down_l0p
      - the same, with the fall in each phase of an L0p change (after the
        request, the partner's ack, the first announcement, the switch)
-     - known
+     - passes
    * - retrain_random
      - falls of ``phy_link_up`` and software retrains at random points,
        some retrains while the link comes back, with uncorrectable flits at
