@@ -12,6 +12,7 @@ module rgl_rx_ring #(
     input  wire                link_reset,
     // R5 flit or beat that found earlier words stored
     input  wire                wr_valid,
+    input  wire                wr_offer,       // in R5, written or not
     input  wire [WORDS*32-1:0] wr_words,
     input  wire [   WORDS-1:0] wr_skip,
     input  wire [ 2*WORDS-1:0] wr_tag,
@@ -115,31 +116,44 @@ module rgl_rx_ring #(
       {{(18 - PTR_W) {1'b0}}, placed_left};
 
   // next state for the count of words taken, one-hot
-  reg     [     4:0] cand_ok;  // lines rp_line to rp_line + 4 can enter the window
+  reg     [      4:0] cand_ok;  // lines rp_line to rp_line + 4 can enter the window
   // a count of one beat at most moves the window one line, so the high bit is never set
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [     1:0] advance;
+  wire    [      1:0] advance;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [     5:0] off_next;
-  wire    [NSRC-1:0] present_next;
-  wire    [     8:0] fill_low_next;
-  wire               fill_less;
-  wire               fill_more;
-  integer            c;
-  reg     [  NSRC:0] chunk_hot;
-  wire    [  NSRC:0] take_hot;
-  wire    [  NSRC:0] stay_hot;
-  wire    [  NSRC:0] count_hot = take ? take_hot : stay_hot;
+  wire    [      5:0] off_next;
+  wire    [ NSRC-1:0] present_next;
+  wire    [      8:0] fill_low_next;
+  wire                fill_less;
+  wire                fill_more;
+  integer             c;
+  reg     [   NSRC:0] chunk_hot;
+  wire    [   NSRC:0] take_hot;
+  wire    [   NSRC:0] stay_hot;
+  wire    [   NSRC:0] count_hot = take ? take_hot : stay_hot;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [     6:0] take_count;
-  wire    [     6:0] stay_count;
-  wire    [     6:0] carry;
+  wire    [      6:0] take_count;
+  wire    [      6:0] stay_count;
+  wire    [      6:0] carry;
+  wire                complete;
+  wire    [      8:0] shift_w2;
+  wire    [      8:0] shift_w1;
+  wire    [      8:0] shift_arrival;
+  wire    [      6:0] w1_length;
+  wire    [WORDS-1:0] w2_keep;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire               empty_take;
-  wire               empty_stay;
+  wire                empty_take;
+  wire                empty_stay;
+  wire    [      8:0] base_w2;
+  wire    [      8:0] base_w1;
+  wire    [      8:0] base_arrival;
+  wire                complete_next;
+  wire    [      8:0] shift_w2_next;
+  wire    [      8:0] shift_w1_next;
+  wire    [      8:0] shift_arrival_next;
   // the chunk is a run from entry 0, so its count is where the run ends
-  reg     [NSRC-1:0] present_reg;
+  reg     [ NSRC-1:0] present_reg;
 
   always @* begin
     for (c = 0; c <= NSRC; c = c + 1) begin
@@ -151,18 +165,25 @@ module rgl_rx_ring #(
       .NSRC (NSRC),
       .CHUNK(CHUNK)
   ) u_take (
-      .rp_off       (rp_off),
-      .fill_low     (fill_next[8:0]),
-      .fill_high    (fill_high),
-      .w1_n         (w1_n),
-      .cand_ok      (cand_ok[3:0]),
-      .count_hot    (count_hot),
-      .advance      (advance),
-      .off_next     (off_next),
-      .fill_low_next(fill_low_next),
-      .fill_less    (fill_less),
-      .fill_more    (fill_more),
-      .present_next (present_next)
+      .rp_off            (rp_off),
+      .fill_low          (fill_next[8:0]),
+      .fill_high         (fill_high),
+      .w1_n              (w1_n),
+      .base_w2           (base_w2),
+      .base_w1           (base_w1),
+      .base_arrival      (base_arrival),
+      .cand_ok           (cand_ok[3:0]),
+      .count_hot         (count_hot),
+      .advance           (advance),
+      .off_next          (off_next),
+      .fill_low_next     (fill_low_next),
+      .fill_less         (fill_less),
+      .fill_more         (fill_more),
+      .present_next      (present_next),
+      .complete_next     (complete_next),
+      .shift_w2_next     (shift_w2_next),
+      .shift_w1_next     (shift_w1_next),
+      .shift_arrival_next(shift_arrival_next)
   );
 
   wire empty_next = take ? empty_take : empty_stay;
@@ -427,38 +448,52 @@ module rgl_rx_ring #(
       .WORDS(WORDS),
       .PTR_W(PTR_W)
   ) u_merge (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .link_reset   (link_reset),
-      .wr_valid     (wr_valid),
-      .wr_words     (wr_words),
-      .wr_skip      (wr_skip),
-      .wr_tag       (wr_tag),
-      .wr_add       (wr_add),
-      .wr_round     (wr_round),
-      .take         (take),
-      .fill         (fill_reg),
-      .w2_n         (w2_n),
-      .w2_data      (w2_data_reg),
-      .chunk_hot    (chunk_hot),
-      .chunk_present(present_reg),
-      .chunk_words  (chunk_words),
-      .chunk_tag    (chunk_tag),
-      .chunk_add    (chunk_add),
-      .chunk_round  (chunk_round),
-      .m_present    (src_present),
-      .m_live       (src_live),
-      .m_words      (src_words),
-      .m_tag        (src_tag),
-      .m_add        (src_add),
-      .m_round      (src_round),
-      .take_hot     (take_hot),
-      .stay_hot     (stay_hot),
-      .take_count   (take_count),
-      .stay_count   (stay_count),
-      .empty_take   (empty_take),
-      .empty_stay   (empty_stay),
-      .carry        (carry)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .link_reset        (link_reset),
+      .wr_valid          (wr_valid),
+      .wr_offer          (wr_offer),
+      .wr_words          (wr_words),
+      .wr_skip           (wr_skip),
+      .wr_tag            (wr_tag),
+      .wr_add            (wr_add),
+      .wr_round          (wr_round),
+      .take              (take),
+      .fill              (fill_reg),
+      .w1_n              (w1_n),
+      .w2_data           (w2_data_reg),
+      .chunk_hot         (chunk_hot),
+      .chunk_present     (present_reg),
+      .chunk_words       (chunk_words),
+      .chunk_tag         (chunk_tag),
+      .chunk_add         (chunk_add),
+      .chunk_round       (chunk_round),
+      .complete_next     (complete_next),
+      .shift_w2_next     (shift_w2_next),
+      .shift_w1_next     (shift_w1_next),
+      .shift_arrival_next(shift_arrival_next),
+      .m_present         (src_present),
+      .m_live            (src_live),
+      .m_words           (src_words),
+      .m_tag             (src_tag),
+      .m_add             (src_add),
+      .m_round           (src_round),
+      .take_hot          (take_hot),
+      .stay_hot          (stay_hot),
+      .take_count        (take_count),
+      .stay_count        (stay_count),
+      .empty_take        (empty_take),
+      .empty_stay        (empty_stay),
+      .base_w2           (base_w2),
+      .base_w1           (base_w1),
+      .base_arrival      (base_arrival),
+      .carry             (carry),
+      .complete          (complete),
+      .shift_w2          (shift_w2),
+      .shift_w1          (shift_w1),
+      .shift_arrival     (shift_arrival),
+      .w1_length         (w1_length),
+      .w2_keep           (w2_keep)
   );
 
   // WINDOW UPDATE

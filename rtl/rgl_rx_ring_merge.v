@@ -10,8 +10,9 @@ module rgl_rx_ring_merge #(
     input  wire                clk,
     input  wire                rst_n,
     input  wire                link_reset,
-    // arrival in R5, written to the ring
+    // arrival in R5, written to the ring; offered in M whenever the ring is the source
     input  wire                wr_valid,
+    input  wire                wr_offer,
     input  wire [WORDS*32-1:0] wr_words,
     input  wire [   WORDS-1:0] wr_skip,
     input  wire [ 2*WORDS-1:0] wr_tag,
@@ -20,14 +21,19 @@ module rgl_rx_ring_merge #(
     // ring state
     input  wire                take,
     input  wire [   PTR_W-1:0] fill,
-    input  wire [         6:0] w2_n,
+    input  wire [         6:0] w1_n,
     input  wire [WORDS*34-1:0] w2_data,
-    input  wire [      NSRC:0] chunk_hot,      // chunk count, one-hot
+    input  wire [      NSRC:0] chunk_hot,           // chunk count, one-hot
     input  wire [    NSRC-1:0] chunk_present,
     input  wire [ NSRC*32-1:0] chunk_words,
     input  wire [  NSRC*2-1:0] chunk_tag,
     input  wire [    NSRC-1:0] chunk_add,
     input  wire [    NSRC-1:0] chunk_round,
+    // merged-source fields of the next cycle, picked by the count
+    input  wire                complete_next,
+    input  wire [         8:0] shift_w2_next,
+    input  wire [         8:0] shift_w1_next,
+    input  wire [         8:0] shift_arrival_next,
     // merged source
     output wire [    NSRC-1:0] m_present,
     output wire [    NSRC-1:0] m_live,
@@ -42,7 +48,17 @@ module rgl_rx_ring_merge #(
     output wire [         6:0] stay_count,
     output wire                empty_take,
     output wire                empty_stay,
-    output wire [         6:0] carry
+    output wire [         8:0] base_w2,             // amounts of the next cycle for a count of 0
+    output wire [         8:0] base_w1,
+    output wire [         8:0] base_arrival,
+    // registered fields, with L1 for the bound checker
+    output wire [         6:0] carry,
+    output wire                complete,
+    output wire [         8:0] shift_w2,
+    output wire [         8:0] shift_w1,
+    output wire [         8:0] shift_arrival,
+    output wire [         6:0] w1_length,
+    output wire [   WORDS-1:0] w2_keep
 );
 
   localparam EW = 37;  // word, tag, slot, round-up, live
@@ -120,7 +136,14 @@ module rgl_rx_ring_merge #(
     w1c_len_reg  <= arrival_len;
   end
 
-  // OFFSETS, nine-bit two's complement, from registers
+  // OFFSETS, nine-bit two's complement, registered a cycle ahead
+  // The amounts (NSRC less the position of each later part) and the chunk's
+  // complete flag are picked by the count's column in rgl_rx_ring_take, so
+  // the shifters and the scan start from registers.
+  reg       complete_reg;
+  reg [8:0] shift_w2_reg;
+  reg [8:0] shift_w1_reg;
+  reg [8:0] shift_arrival_reg;
   reg [6:0] chunk_count;
 
   always @* begin
@@ -132,35 +155,49 @@ module rgl_rx_ring_merge #(
     end
   end
 
+  // the low fill bits are exact whenever the chunk is complete
   wire fill_high = |fill[PTR_W-1:7];
   wire [6:0] fill_low = fill[6:0];
-  wire [8:0] placed_left = {2'b00, fill_low} - {2'b00, w2_n};  // placed words not taken, wp - rp
-  wire placed_some = !placed_left[8] && (placed_left != 9'd0);
-  // Every placed word not taken is in the chunk; only then do later places follow.
-  wire                complete = !fill_high && (placed_some ? (placed_left == {2'b00, chunk_count}) : (chunk_count == 7'd0));
-  wire carry_zero = (carry_reg == 7'd0);
   wire [6:0] w1_len = w1c_valid_reg ? w1c_len_reg : 7'd0;
-  // a carry is left only when nothing older is, so fill is then zero
-  wire [8:0] offset_w1 = carry_zero ? {2'b00, fill_low} : 9'd0 - {2'b00, carry_reg};
-  wire [8:0] offset_arrival = offset_w1 + {2'b00, w1_len};
-  wire [8:0] arrival_end = offset_arrival + (wr_valid ? WORDS[8:0] : 9'd0);
-
-  // SHIFTS, amount = NSRC less the part's position
-  wire [8:0] shift_w2 = NSRC[8:0] - placed_left;
-  wire [8:0] shift_w1 = NSRC[8:0] - offset_w1;
-  wire [8:0] shift_arrival = NSRC[8:0] - offset_arrival;
+  wire [6:0] wr_len = wr_valid ? arrival_len : 7'd0;
+  wire carry_zero = (carry_reg == 7'd0);
+  wire [8:0] offset_arrival = NSRC[8:0] - shift_arrival_reg;
   wire reach_w2 = !shift_w2[8] && (shift_w2 < (NSRC + WORDS));
   wire reach_w1 = !shift_w1[8] && (shift_w1 < (NSRC + WORDS));
   wire                reach_arrival = !shift_arrival[8] && (shift_arrival < (NSRC + WORDS)) && (shift_arrival != 9'd0);
 
+  // the arrival's entries in M end at NSRC - shift + WORDS, before NSRC - shift without it
+  reg [NSRC-1:0] below_arrival;
+  reg [NSRC-1:0] below_end;
+
+  always @* begin
+    for (i = 0; i < NSRC; i = i + 1) begin
+      below_arrival[i] = shift_arrival[8] || (shift_arrival + i[8:0] < NSRC[8:0]);
+      below_end[i] = shift_arrival[8] || (shift_arrival + i[8:0] < NSRC[8:0] + WORDS[8:0]);
+    end
+  end
+
   // W2 words with their scan flags and live bits
+  // The W2 count is known as the W1 count a cycle earlier, so the mask of
+  // W2's words is a register and does not wait for the count at the shifter.
+  reg [   WORDS-1:0] w2_keep_reg;
   reg [WORDS*EW-1:0] w2_part;
-  reg [1:0] w2_tag;
+  reg [         1:0] w2_tag;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w2_keep_reg <= {WORDS{1'b0}};
+    end else begin
+      for (i = 0; i < WORDS; i = i + 1) begin
+        w2_keep_reg[i] <= !link_reset && (i[6:0] < w1_n);
+      end
+    end
+  end
 
   always @* begin
     for (i = 0; i < WORDS; i = i + 1) begin
       w2_tag = w2_data[34*i+32+:2];
-      w2_part[EW*i+:EW] = {EW{i[6:0] < w2_n}} & {
+      w2_part[EW*i+:EW] = {EW{w2_keep_reg[i]}} & {
         1'b1,
         (w2_tag == TAG_LAST_SHORT) || (w2_tag == TAG_PREFIX && w2_data[34*i+`RGL_PFX_MARK] &&
                                        w2_data[34*i+:`RGL_LEN_W] < 8'd7),
@@ -182,7 +219,7 @@ module rgl_rx_ring_merge #(
   ) u_shift_w2 (
       .in_data (w2_part),
       .amount  (shift_w2[SW-1:0]),
-      .enable  (complete && reach_w2),
+      .enable  (complete_reg && reach_w2),
       .out_data(w2_out)
   );
 
@@ -194,7 +231,7 @@ module rgl_rx_ring_merge #(
   ) u_shift_w1 (
       .in_data (w1c_data_reg),
       .amount  (shift_w1[SW-1:0]),
-      .enable  (complete && reach_w1 && w1c_valid_reg),
+      .enable  (complete_reg && reach_w1 && w1c_valid_reg),
       .out_data(w1_out)
   );
 
@@ -206,7 +243,7 @@ module rgl_rx_ring_merge #(
   ) u_shift_a (
       .in_data (arrival_data),
       .amount  (shift_arrival[SW-1:0]),
-      .enable  (complete && reach_arrival && wr_valid),
+      .enable  (complete_reg && reach_arrival && wr_offer),
       .out_data(arrival_out)
   );
 
@@ -223,7 +260,7 @@ module rgl_rx_ring_merge #(
   always @* begin
     ext = w2_out | w1_out | arrival_out;
     for (i = 0; i < NSRC; i = i + 1) begin
-      ext_present[i] = complete && ({2'b00, i[6:0]} < arrival_end);
+      ext_present[i] = complete_reg && (below_arrival[i] || (wr_offer && below_end[i]));
       merged_present[i] = chunk_present[i] || ext_present[i];
       merged_live[i] = chunk_present[i] || ext[EW*i+36];
       merged_words[32*i+:32] = ({32{chunk_present[i]}} & chunk_words[32*i+:32]) | ext[EW*i+:32];
@@ -241,30 +278,20 @@ module rgl_rx_ring_merge #(
   assign m_round   = merged_round;
 
   // COUNTS
-  reg [6:0] w2_taken;
   reg [6:0] w1_room;
-  reg [6:0] w1_cut;
   reg [6:0] w1_taken;
   reg [6:0] w1_carried;
   reg [6:0] arrival_taken;
   reg [8:0] arrival_room;
 
   always @* begin
-    // W2 words in M
-    w2_taken = 7'd0;
-    if (complete) begin
-      w2_taken = ((fill_low > NSRC[6:0]) ? NSRC[6:0] : fill_low) - chunk_count;
-    end
-    // raw entries of the W1 copy below the cut
+    // Kept words of the W1 copy below the cut at NSRC. The prefix count does
+    // not grow past the raw length, so the cut needs no compare with it.
     w1_room = (!shift_w1[8] && shift_w1 < 9'd128) ? shift_w1[6:0] : 7'd0;
-    w1_cut  = carry_reg;
-    if (complete && fill_low < NSRC[6:0]) begin
-      w1_cut = (w1_len < w1_room) ? w1_len : w1_room;
-    end
-    w1_taken   = 7'd0;
+    w1_taken = 7'd0;
     w1_carried = 7'd0;
     for (i = 0; i <= WORDS; i = i + 1) begin
-      if (w1c_valid_reg && w1_cut == i[6:0]) begin
+      if (complete_reg && w1c_valid_reg && (w1_room == i[6:0] || (i == WORDS && w1_room > WORDS[6:0]))) begin
         w1_taken = w1c_kept_reg[7*i+:7];
       end
       if (w1c_valid_reg && carry_reg == i[6:0]) begin
@@ -274,15 +301,65 @@ module rgl_rx_ring_merge #(
     // raw entries of the arrival in M, counted next cycle
     arrival_room  = shift_arrival;
     arrival_taken = 7'd0;
-    if (complete && wr_valid && reach_arrival) begin
+    // a take is never made while the link is down, so the offer is the write then
+    if (complete_reg && wr_offer && reach_arrival) begin
       arrival_taken = (arrival_room > WORDS[8:0]) ? WORDS[6:0] : arrival_room[6:0];
     end
     carry_next = take ? arrival_taken : 7'd0;
   end
 
-  assign take_count = chunk_count + w2_taken + w1_taken;
+  // A complete chunk and the W2 words in M make min(NSRC, fill) together,
+  // so the chunk count does not pass through an adder and back out.
+  wire [6:0] placed_taken = !complete_reg ? chunk_count : (fill_low > NSRC[6:0]) ? NSRC[6:0] : fill_low;
+
+  assign take_count = placed_taken + w1_taken;
   assign stay_count = w1_carried;
-  assign carry      = carry_reg;
+  // With no carry the W1 copy starts at fill, so NSRC - fill is the W1 amount
+  // already registered, and with a carry fill is zero. The words that reach
+  // W2 and the arrival written start that much later in the next cycle.
+  wire [7:0] entering = {1'b0, w1_n} + {1'b0, wr_len};
+
+  assign base_w2      = carry_zero ? shift_w1_reg : NSRC[8:0];
+  assign base_w1      = base_w2 - {2'b00, w1_n};
+  assign base_arrival = base_w2 - {1'b0, entering};
+
+  // NEXT AMOUNTS, the column's pick unless the take reaches into the arrival
+  // Such a take leaves nothing older, so the W1 copy (this arrival) then
+  // starts at -t1 whatever the column.
+  wire [8:0] carry_shift_w1 = NSRC[8:0] + {2'b00, carry_next};
+  wire [8:0] carry_shift_arrival = carry_shift_w1 - {2'b00, wr_len};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      complete_reg <= 1'b1;
+      shift_w2_reg <= NSRC[8:0];
+      shift_w1_reg <= NSRC[8:0];
+      shift_arrival_reg <= NSRC[8:0];
+    end else if (link_reset) begin
+      complete_reg <= 1'b1;
+      shift_w2_reg <= NSRC[8:0];
+      shift_w1_reg <= NSRC[8:0];
+      shift_arrival_reg <= NSRC[8:0];
+    end else begin
+      complete_reg <= complete_next;
+      shift_w2_reg <= shift_w2_next;
+      if (carry_next != 7'd0) begin
+        shift_w1_reg <= carry_shift_w1;
+        shift_arrival_reg <= carry_shift_arrival;
+      end else begin
+        shift_w1_reg <= shift_w1_next;
+        shift_arrival_reg <= shift_arrival_next;
+      end
+    end
+  end
+
+  assign carry         = carry_reg;
+  assign complete      = complete_reg;
+  assign shift_w2      = shift_w2_reg;
+  assign shift_w1      = shift_w1_reg;
+  assign shift_arrival = shift_arrival_reg;
+  assign w1_length     = w1_len;
+  assign w2_keep       = w2_keep_reg;
 
   always @* begin
     for (i = 0; i <= NSRC; i = i + 1) begin
@@ -292,7 +369,7 @@ module rgl_rx_ring_merge #(
   end
 
   // EMPTY, nothing left to take after this cycle
-  assign empty_take = complete && (fill_low <= NSRC[6:0]) && (offset_arrival <= NSRC[8:0]) &&
+  assign empty_take = complete_reg && (fill_low <= NSRC[6:0]) && (offset_arrival <= NSRC[8:0]) &&
       (!wr_valid || (offset_arrival + {2'b00, arrival_len} <= NSRC[8:0]));
   assign empty_stay = !fill_high && (fill_low == 7'd0) && (w1_len <= carry_reg) && (!wr_valid || arrival_len == 7'd0);
 

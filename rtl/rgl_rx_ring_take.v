@@ -1,21 +1,28 @@
-// Receive ring take: next window, fill and pointer fields for the count of words taken.
+// Receive ring take: next window, fill, pointer and merged-source fields for the count of words taken.
 
 module rgl_rx_ring_take #(
     parameter NSRC  = 64,
     parameter CHUNK = 64
 ) (
     input  wire [     5:0] rp_off,
-    input  wire [     8:0] fill_low,       // words stored, low bits
-    input  wire            fill_high,      // 512 or more stored
-    input  wire [     6:0] w1_n,           // words reaching W2 next cycle
-    input  wire [     3:0] cand_ok,        // lines rp_line to rp_line + 3 can enter the window
-    input  wire [  NSRC:0] count_hot,      // words taken this cycle, one-hot
-    output wire [     1:0] advance,        // lines the window moves on
+    input  wire [     8:0] fill_low,           // words stored, low bits
+    input  wire            fill_high,          // 512 or more stored
+    input  wire [     6:0] w1_n,               // words reaching W2 next cycle
+    input  wire [     8:0] base_w2,            // next merged-source amounts, count 0
+    input  wire [     8:0] base_w1,
+    input  wire [     8:0] base_arrival,
+    input  wire [     3:0] cand_ok,            // lines rp_line to rp_line + 3 can enter the window
+    input  wire [  NSRC:0] count_hot,          // words taken this cycle, one-hot
+    output wire [     1:0] advance,            // lines the window moves on
     output wire [     5:0] off_next,
     output wire [     8:0] fill_low_next,
-    output wire            fill_less,      // the high fill bits step down
-    output wire            fill_more,      // or up
-    output wire [NSRC-1:0] present_next
+    output wire            fill_less,          // the high fill bits step down
+    output wire            fill_more,          // or up
+    output wire [NSRC-1:0] present_next,
+    output wire            complete_next,      // next chunk holds every placed word
+    output wire [     8:0] shift_w2_next,      // NSRC less the part's position
+    output wire [     8:0] shift_w1_next,
+    output wire [     8:0] shift_arrival_next
 );
 
   integer                     i;
@@ -41,8 +48,18 @@ module rgl_rx_ring_take #(
   reg     [           NSRC:0] each_borrow;
   reg     [           NSRC:0] each_carry;
   reg     [(NSRC+1)*NSRC-1:0] each_present;
+  reg     [           NSRC:0] each_complete;
+  reg     [   (NSRC+1)*9-1:0] each_shift_w2;
+  reg     [   (NSRC+1)*9-1:0] each_shift_w1;
+  reg     [   (NSRC+1)*9-1:0] each_shift_arrival;
   reg     [           NSRC:0] pick_column;
   integer                     f;
+
+  // only the line bits of the last placed word are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [              9:0] last_pos = {4'd0, rp_off} + {1'b0, fill_low} - 10'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [              1:0] count_line;
 
   always @* begin
     for (i = 0; i < 2 * NSRC; i = i + 1) begin
@@ -63,6 +80,16 @@ module rgl_rx_ring_take #(
       each_fill[9*c+:9] = fill_sum[8:0];
       each_borrow[c] = (fill_low < c[8:0]) && !fill_sum[9];
       each_carry[c] = fill_sum[9] && !(fill_low < c[8:0]);
+      // The chunk of this column is complete when no placed word is left,
+      // or when the rest fits one beat and the lines of its first and last
+      // words can both enter the window (the same line or neighbours).
+      count_line = count_sum[7:6];
+      each_complete[c] = !fill_high && ((fill_low <= c[8:0]) ||
+          (count_left <= CHUNK[8:0] && cand_ok[count_line] && cand_ok[last_pos[7:6]]));
+      // the next s is fill - c, so each amount moves on by the count
+      each_shift_w2[9*c+:9] = base_w2 + c[8:0];
+      each_shift_w1[9*c+:9] = base_w1 + c[8:0];
+      each_shift_arrival[9*c+:9] = base_arrival + c[8:0];
       // Entry i of the next chunk is present when its word is stored and
       // lies in the window's first line, or in the second one if that is
       // ready, and the chunk holds at most one beat's slots.
@@ -81,6 +108,9 @@ module rgl_rx_ring_take #(
   reg [NSRC-1:0] all_present;
   reg            all_less;
   reg            all_more;
+  reg [     8:0] all_shift_w2;
+  reg [     8:0] all_shift_w1;
+  reg [     8:0] all_shift_arrival;
 
   always @* begin
     for (f = 0; f < 2; f = f + 1) begin
@@ -107,15 +137,33 @@ module rgl_rx_ring_take #(
       end
       all_present[f] = |(count_hot & pick_column);
     end
+    for (f = 0; f < 9; f = f + 1) begin
+      for (c = 0; c <= NSRC; c = c + 1) begin
+        pick_column[c] = each_shift_w2[9*c+f];
+      end
+      all_shift_w2[f] = |(count_hot & pick_column);
+      for (c = 0; c <= NSRC; c = c + 1) begin
+        pick_column[c] = each_shift_w1[9*c+f];
+      end
+      all_shift_w1[f] = |(count_hot & pick_column);
+      for (c = 0; c <= NSRC; c = c + 1) begin
+        pick_column[c] = each_shift_arrival[9*c+f];
+      end
+      all_shift_arrival[f] = |(count_hot & pick_column);
+    end
     all_less = |(count_hot & each_borrow);
     all_more = |(count_hot & each_carry);
   end
 
-  assign advance       = all_advance;
-  assign off_next      = all_off;
-  assign fill_low_next = all_fill;
-  assign fill_less     = all_less;
-  assign fill_more     = all_more;
-  assign present_next  = all_present;
+  assign advance            = all_advance;
+  assign off_next           = all_off;
+  assign fill_low_next      = all_fill;
+  assign fill_less          = all_less;
+  assign fill_more          = all_more;
+  assign present_next       = all_present;
+  assign complete_next      = |(count_hot & each_complete);
+  assign shift_w2_next      = all_shift_w2;
+  assign shift_w1_next      = all_shift_w1;
+  assign shift_arrival_next = all_shift_arrival;
 
 endmodule

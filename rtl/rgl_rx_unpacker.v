@@ -127,6 +127,7 @@ module rgl_rx_unpacker #(
       .rst_n         (rst_n),
       .link_reset    (link_reset),
       .wr_valid      (ring_wr_valid),
+      .wr_offer      (r5_valid),
       .wr_words      (r5_words),
       .wr_skip       (r5_skip),
       .wr_tag        (r5_tag),

@@ -2,7 +2,8 @@
 
 module rgl_rx_ring_checker #(
     parameter PTR_W = 17,
-    parameter NSRC  = 72
+    parameter NSRC  = 72,
+    parameter WORDS = 59
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -15,7 +16,13 @@ module rgl_rx_ring_checker #(
     input wire             take,
     input wire [      6:0] take_count,
     input wire [      6:0] stay_count,
-    input wire [      6:0] carry
+    input wire [      6:0] carry,
+    input wire             complete,
+    input wire [      8:0] shift_w2,
+    input wire [      8:0] shift_w1,
+    input wire [      8:0] shift_arrival,
+    input wire [      6:0] w1_length,
+    input wire [WORDS-1:0] w2_keep
 );
 
   // FILL REGISTER, kept beside the pointers with the words written this cycle
@@ -53,22 +60,62 @@ module rgl_rx_ring_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) present == '0 ||
       $countones(present) + written <= fill);
 
+  // MERGED-SOURCE FIELDS, loaded a cycle ahead, against the same cycle's registers
+  logic [PTR_W-1:0] placed_left;
+  logic [      8:0] offset_w1;
+  logic             complete_ref;
+
+  always_comb begin
+    placed_left = fill - PTR_W'(written);
+    offset_w1   = (carry != 7'd0) ? 9'(0) - 9'(carry) : 9'(fill);
+    if (fill >= PTR_W'(128)) begin
+      complete_ref = 1'b0;
+    end else if (fill <= PTR_W'(written)) begin
+      complete_ref = (present == '0);
+    end else begin
+      complete_ref = (placed_left == PTR_W'($countones(present)));
+    end
+  end
+
+  a_w2_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) w2_keep == WORDS'((64'd1 << written) - 1));
+
+  a_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) complete == complete_ref);
+
+  a_shift_w2 :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_w2 == 9'(NSRC - placed_left));
+
+  a_shift_w1 :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_w1 == 9'(NSRC) - offset_w1);
+
+  a_shift_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_arrival == 9'(NSRC) - offset_w1 - 9'(w1_length));
+
 endmodule
 
 bind rgl_rx_ring rgl_rx_ring_checker #(
     .PTR_W(PTR_W),
-    .NSRC (NSRC)
+    .NSRC (NSRC),
+    .WORDS(WORDS)
 ) u_ring_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .wp        (wp_reg),
-    .rp        (rp_reg),
-    .fill      (fill_reg),
-    .written   (w2_n),
-    .present   (present_reg),
-    .link_reset(link_reset),
-    .take      (take),
-    .take_count(take_count),
-    .stay_count(stay_count),
-    .carry     (carry)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .wp           (wp_reg),
+    .rp           (rp_reg),
+    .fill         (fill_reg),
+    .written      (w2_n),
+    .present      (present_reg),
+    .link_reset   (link_reset),
+    .take         (take),
+    .take_count   (take_count),
+    .stay_count   (stay_count),
+    .carry        (carry),
+    .complete     (complete),
+    .shift_w2     (shift_w2),
+    .shift_w1     (shift_w1),
+    .shift_arrival(shift_arrival),
+    .w1_length    (w1_length),
+    .w2_keep      (w2_keep)
 );
