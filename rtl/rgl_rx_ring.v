@@ -140,8 +140,10 @@ module rgl_rx_ring #(
   wire    [      8:0] shift_w2;
   wire    [      8:0] shift_w1;
   wire    [      8:0] shift_arrival;
+  wire                w1_copy_valid;
   wire    [      6:0] w1_length;
   wire    [WORDS-1:0] w2_keep;
+  wire    [      2:0] enable;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                empty_take;
   wire                empty_stay;
@@ -152,6 +154,7 @@ module rgl_rx_ring #(
   wire    [      8:0] shift_w2_next;
   wire    [      8:0] shift_w1_next;
   wire    [      8:0] shift_arrival_next;
+  wire    [      2:0] reach_next;
   // the chunk is a run from entry 0, so its count is where the run ends
   reg     [ NSRC-1:0] present_reg;
 
@@ -163,7 +166,8 @@ module rgl_rx_ring #(
 
   rgl_rx_ring_take #(
       .NSRC (NSRC),
-      .CHUNK(CHUNK)
+      .CHUNK(CHUNK),
+      .WORDS(WORDS)
   ) u_take (
       .rp_off            (rp_off),
       .fill_low          (fill_next[8:0]),
@@ -183,7 +187,8 @@ module rgl_rx_ring #(
       .complete_next     (complete_next),
       .shift_w2_next     (shift_w2_next),
       .shift_w1_next     (shift_w1_next),
-      .shift_arrival_next(shift_arrival_next)
+      .shift_arrival_next(shift_arrival_next),
+      .reach_next        (reach_next)
   );
 
   wire empty_next = take ? empty_take : empty_stay;
@@ -472,6 +477,7 @@ module rgl_rx_ring #(
       .shift_w2_next     (shift_w2_next),
       .shift_w1_next     (shift_w1_next),
       .shift_arrival_next(shift_arrival_next),
+      .reach_next        (reach_next),
       .m_present         (src_present),
       .m_live            (src_live),
       .m_words           (src_words),
@@ -492,8 +498,10 @@ module rgl_rx_ring #(
       .shift_w2          (shift_w2),
       .shift_w1          (shift_w1),
       .shift_arrival     (shift_arrival),
+      .w1_valid          (w1_copy_valid),
       .w1_length         (w1_length),
-      .w2_keep           (w2_keep)
+      .w2_keep           (w2_keep),
+      .enable            (enable)
   );
 
   // WINDOW UPDATE

@@ -34,6 +34,7 @@ module rgl_rx_ring_merge #(
     input  wire [         8:0] shift_w2_next,
     input  wire [         8:0] shift_w1_next,
     input  wire [         8:0] shift_arrival_next,
+    input  wire [         2:0] reach_next,
     // merged source
     output wire [    NSRC-1:0] m_present,
     output wire [    NSRC-1:0] m_live,
@@ -57,8 +58,10 @@ module rgl_rx_ring_merge #(
     output wire [         8:0] shift_w2,
     output wire [         8:0] shift_w1,
     output wire [         8:0] shift_arrival,
+    output wire                w1_valid,
     output wire [         6:0] w1_length,
-    output wire [   WORDS-1:0] w2_keep
+    output wire [   WORDS-1:0] w2_keep,
+    output wire [         2:0] enable
 );
 
   localparam EW = 37;  // word, tag, slot, round-up, live
@@ -156,19 +159,21 @@ module rgl_rx_ring_merge #(
   end
 
   // the low fill bits are exact whenever the chunk is complete
-  wire fill_high = |fill[PTR_W-1:7];
-  wire [6:0] fill_low = fill[6:0];
-  wire [6:0] w1_len = w1c_valid_reg ? w1c_len_reg : 7'd0;
-  wire [6:0] wr_len = wr_valid ? arrival_len : 7'd0;
-  wire carry_zero = (carry_reg == 7'd0);
-  wire [8:0] offset_arrival = NSRC[8:0] - shift_arrival_reg;
-  wire reach_w2 = !shift_w2[8] && (shift_w2 < (NSRC + WORDS));
-  wire reach_w1 = !shift_w1[8] && (shift_w1 < (NSRC + WORDS));
-  wire                reach_arrival = !shift_arrival[8] && (shift_arrival < (NSRC + WORDS)) && (shift_arrival != 9'd0);
+  wire            fill_high = |fill[PTR_W-1:7];
+  wire [     6:0] fill_low = fill[6:0];
+  wire [     6:0] w1_len = w1c_valid_reg ? w1c_len_reg : 7'd0;
+  wire [     6:0] wr_len = wr_valid ? arrival_len : 7'd0;
+  wire            carry_zero = (carry_reg == 7'd0);
+  wire [     8:0] offset_arrival = NSRC[8:0] - shift_arrival_reg;
+  // Each part's shifter is enabled by a register (a complete chunk, an amount
+  // that lands an entry in M and, for the W1 copy, a write), because the
+  // enable drives every bit of the part.
+  reg  [     2:0] enable_reg;
+  wire            reach_arrival = enable_reg[2];
 
   // the arrival's entries in M end at NSRC - shift + WORDS, before NSRC - shift without it
-  reg [NSRC-1:0] below_arrival;
-  reg [NSRC-1:0] below_end;
+  reg  [NSRC-1:0] below_arrival;
+  reg  [NSRC-1:0] below_end;
 
   always @* begin
     for (i = 0; i < NSRC; i = i + 1) begin
@@ -219,7 +224,7 @@ module rgl_rx_ring_merge #(
   ) u_shift_w2 (
       .in_data (w2_part),
       .amount  (shift_w2[SW-1:0]),
-      .enable  (complete_reg && reach_w2),
+      .enable  (enable_reg[0]),
       .out_data(w2_out)
   );
 
@@ -231,7 +236,7 @@ module rgl_rx_ring_merge #(
   ) u_shift_w1 (
       .in_data (w1c_data_reg),
       .amount  (shift_w1[SW-1:0]),
-      .enable  (complete_reg && reach_w1 && w1c_valid_reg),
+      .enable  (enable_reg[1]),
       .out_data(w1_out)
   );
 
@@ -243,7 +248,7 @@ module rgl_rx_ring_merge #(
   ) u_shift_a (
       .in_data (arrival_data),
       .amount  (shift_arrival[SW-1:0]),
-      .enable  (complete_reg && reach_arrival && wr_offer),
+      .enable  (enable_reg[2] && wr_offer),
       .out_data(arrival_out)
   );
 
@@ -302,7 +307,7 @@ module rgl_rx_ring_merge #(
     arrival_room  = shift_arrival;
     arrival_taken = 7'd0;
     // a take is never made while the link is down, so the offer is the write then
-    if (complete_reg && wr_offer && reach_arrival) begin
+    if (wr_offer && reach_arrival) begin
       arrival_taken = (arrival_room > WORDS[8:0]) ? WORDS[6:0] : arrival_room[6:0];
     end
     carry_next = take ? arrival_taken : 7'd0;
@@ -328,6 +333,9 @@ module rgl_rx_ring_merge #(
   // starts at -t1 whatever the column.
   wire [8:0] carry_shift_w1 = NSRC[8:0] + {2'b00, carry_next};
   wire [8:0] carry_shift_arrival = carry_shift_w1 - {2'b00, wr_len};
+  wire carry_reach_w1 = carry_next < WORDS[6:0];
+  wire carry_reach_arrival = !carry_shift_arrival[8] && (carry_shift_arrival < (NSRC + WORDS)) &&
+      (carry_shift_arrival != 9'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -335,20 +343,27 @@ module rgl_rx_ring_merge #(
       shift_w2_reg <= NSRC[8:0];
       shift_w1_reg <= NSRC[8:0];
       shift_arrival_reg <= NSRC[8:0];
+      enable_reg <= 3'b101;
     end else if (link_reset) begin
       complete_reg <= 1'b1;
       shift_w2_reg <= NSRC[8:0];
       shift_w1_reg <= NSRC[8:0];
       shift_arrival_reg <= NSRC[8:0];
+      enable_reg <= 3'b101;
     end else begin
-      complete_reg <= complete_next;
-      shift_w2_reg <= shift_w2_next;
+      complete_reg  <= complete_next;
+      shift_w2_reg  <= shift_w2_next;
+      enable_reg[0] <= complete_next && reach_next[0];
       if (carry_next != 7'd0) begin
         shift_w1_reg <= carry_shift_w1;
         shift_arrival_reg <= carry_shift_arrival;
+        enable_reg[1] <= carry_reach_w1;
+        enable_reg[2] <= carry_reach_arrival;
       end else begin
         shift_w1_reg <= shift_w1_next;
         shift_arrival_reg <= shift_arrival_next;
+        enable_reg[1] <= complete_next && reach_next[1] && wr_valid;
+        enable_reg[2] <= complete_next && reach_next[2];
       end
     end
   end
@@ -358,8 +373,10 @@ module rgl_rx_ring_merge #(
   assign shift_w2      = shift_w2_reg;
   assign shift_w1      = shift_w1_reg;
   assign shift_arrival = shift_arrival_reg;
+  assign w1_valid      = w1c_valid_reg;
   assign w1_length     = w1_len;
   assign w2_keep       = w2_keep_reg;
+  assign enable        = enable_reg;
 
   always @* begin
     for (i = 0; i <= NSRC; i = i + 1) begin

@@ -2,27 +2,29 @@
 
 module rgl_rx_ring_take #(
     parameter NSRC  = 64,
-    parameter CHUNK = 64
+    parameter CHUNK = 64,
+    parameter WORDS = 59   // raw entries of an arrival
 ) (
     input  wire [     5:0] rp_off,
-    input  wire [     8:0] fill_low,           // words stored, low bits
-    input  wire            fill_high,          // 512 or more stored
-    input  wire [     6:0] w1_n,               // words reaching W2 next cycle
-    input  wire [     8:0] base_w2,            // next merged-source amounts, count 0
+    input  wire [     8:0] fill_low,            // words stored, low bits
+    input  wire            fill_high,           // 512 or more stored
+    input  wire [     6:0] w1_n,                // words reaching W2 next cycle
+    input  wire [     8:0] base_w2,             // next merged-source amounts, count 0
     input  wire [     8:0] base_w1,
     input  wire [     8:0] base_arrival,
-    input  wire [     3:0] cand_ok,            // lines rp_line to rp_line + 3 can enter the window
-    input  wire [  NSRC:0] count_hot,          // words taken this cycle, one-hot
-    output wire [     1:0] advance,            // lines the window moves on
+    input  wire [     3:0] cand_ok,             // lines rp_line to rp_line + 3 can enter the window
+    input  wire [  NSRC:0] count_hot,           // words taken this cycle, one-hot
+    output wire [     1:0] advance,             // lines the window moves on
     output wire [     5:0] off_next,
     output wire [     8:0] fill_low_next,
-    output wire            fill_less,          // the high fill bits step down
-    output wire            fill_more,          // or up
+    output wire            fill_less,           // the high fill bits step down
+    output wire            fill_more,           // or up
     output wire [NSRC-1:0] present_next,
-    output wire            complete_next,      // next chunk holds every placed word
-    output wire [     8:0] shift_w2_next,      // NSRC less the part's position
+    output wire            complete_next,       // next chunk holds every placed word
+    output wire [     8:0] shift_w2_next,       // NSRC less the part's position
     output wire [     8:0] shift_w1_next,
-    output wire [     8:0] shift_arrival_next
+    output wire [     8:0] shift_arrival_next,
+    output wire [     2:0] reach_next           // W2, W1 copy, arrival: some entry lands in M
 );
 
   integer                     i;
@@ -52,6 +54,8 @@ module rgl_rx_ring_take #(
   reg     [   (NSRC+1)*9-1:0] each_shift_w2;
   reg     [   (NSRC+1)*9-1:0] each_shift_w1;
   reg     [   (NSRC+1)*9-1:0] each_shift_arrival;
+  reg     [   (NSRC+1)*3-1:0] each_reach;
+  reg     [              8:0] amount;
   reg     [           NSRC:0] pick_column;
   integer                     f;
 
@@ -90,6 +94,13 @@ module rgl_rx_ring_take #(
       each_shift_w2[9*c+:9] = base_w2 + c[8:0];
       each_shift_w1[9*c+:9] = base_w1 + c[8:0];
       each_shift_arrival[9*c+:9] = base_arrival + c[8:0];
+      // an amount from 0 (1 for the arrival) to NSRC + WORDS - 1 lands an entry below NSRC
+      amount = each_shift_w2[9*c+:9];
+      each_reach[3*c] = !amount[8] && (amount < NSRC + WORDS);
+      amount = each_shift_w1[9*c+:9];
+      each_reach[3*c+1] = !amount[8] && (amount < NSRC + WORDS);
+      amount = each_shift_arrival[9*c+:9];
+      each_reach[3*c+2] = !amount[8] && (amount < NSRC + WORDS) && (amount != 9'd0);
       // Entry i of the next chunk is present when its word is stored and
       // lies in the window's first line, or in the second one if that is
       // ready, and the chunk holds at most one beat's slots.
@@ -111,6 +122,7 @@ module rgl_rx_ring_take #(
   reg [     8:0] all_shift_w2;
   reg [     8:0] all_shift_w1;
   reg [     8:0] all_shift_arrival;
+  reg [     2:0] all_reach;
 
   always @* begin
     for (f = 0; f < 2; f = f + 1) begin
@@ -151,6 +163,12 @@ module rgl_rx_ring_take #(
       end
       all_shift_arrival[f] = |(count_hot & pick_column);
     end
+    for (f = 0; f < 3; f = f + 1) begin
+      for (c = 0; c <= NSRC; c = c + 1) begin
+        pick_column[c] = each_reach[3*c+f];
+      end
+      all_reach[f] = |(count_hot & pick_column);
+    end
     all_less = |(count_hot & each_borrow);
     all_more = |(count_hot & each_carry);
   end
@@ -165,5 +183,6 @@ module rgl_rx_ring_take #(
   assign shift_w2_next      = all_shift_w2;
   assign shift_w1_next      = all_shift_w1;
   assign shift_arrival_next = all_shift_arrival;
+  assign reach_next         = all_reach;
 
 endmodule

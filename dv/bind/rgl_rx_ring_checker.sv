@@ -21,8 +21,10 @@ module rgl_rx_ring_checker #(
     input wire [      8:0] shift_w2,
     input wire [      8:0] shift_w1,
     input wire [      8:0] shift_arrival,
+    input wire             w1_valid,
     input wire [      6:0] w1_length,
-    input wire [WORDS-1:0] w2_keep
+    input wire [WORDS-1:0] w2_keep,
+    input wire [      2:0] enable
 );
 
   // FILL REGISTER, kept beside the pointers with the words written this cycle
@@ -80,6 +82,18 @@ module rgl_rx_ring_checker #(
   a_w2_keep :
   assert property (@(posedge clk) disable iff (!rst_n) w2_keep == WORDS'((64'd1 << written) - 1));
 
+  // each part's shifter is enabled exactly when the chunk is complete and an entry lands in M
+  function automatic logic reaches(input logic [8:0] amount, input logic zero_ok);
+    return !amount[8] && amount < 9'(NSRC + WORDS) && (zero_ok || amount != 9'd0);
+  endfunction
+
+  a_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) enable == {
+    complete && reaches(shift_arrival, 1'b0),
+    complete && reaches(shift_w1, 1'b1) && w1_valid,
+    complete && reaches(shift_w2, 1'b1)
+  });
+
   a_complete :
   assert property (@(posedge clk) disable iff (!rst_n) complete == complete_ref);
 
@@ -116,6 +130,8 @@ bind rgl_rx_ring rgl_rx_ring_checker #(
     .shift_w2     (shift_w2),
     .shift_w1     (shift_w1),
     .shift_arrival(shift_arrival),
+    .w1_valid     (w1_copy_valid),
     .w1_length    (w1_length),
-    .w2_keep      (w2_keep)
+    .w2_keep      (w2_keep),
+    .enable       (enable)
 );
