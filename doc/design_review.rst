@@ -6,9 +6,9 @@ had only the requirements and the plan. They worked concrete cases through it
 and reported only faults they could show. The first review found twelve
 faults (F1 to F12) and the second six more (S1 to S6). Every fix below is part
 of the design. Three later changes of the architecture, the small build's beat
-datapath, the large build's registered ring read path and the ring's take
-past its window, were reviewed the same way before their RTL (sections
-below).
+datapath, the large build's registered ring read path, the ring's take
+past its window and the merged source's amounts formed a cycle ahead, were
+reviewed the same way before their RTL (sections below).
 
 .. list-table::
    :header-rows: 1
@@ -455,7 +455,7 @@ was reviewed before its RTL in the same way. Every finding was accepted.
        small build's synthesis puts the later parts at the scan about 970 ps
        into the cycle, and the path from ``carry_reg`` through the offsets and
        the scan into the pending-start registers misses the clock by
-       118.7 ps. Forming the shift amounts a cycle ahead is the next step.
+       118.7 ps. The amounts are now formed a cycle ahead (section below).
      - synthesis of the small build (``make synth``, synthesis step); the
        large build was not synthesized
    * - H8
@@ -465,4 +465,76 @@ was reviewed before its RTL in the same way. Every finding was accepted.
      - The reset clears the pending read and staging lines; the table is
        updated; the small build's *N*, lines and win-back are given.
      - formatter unit test at four lanes, small-rx_rate_after_stall
+
+Review of the merged source's amounts formed a cycle ahead
+----------------------------------------------------------
+
+The small build missed the clock on the path from ``carry_reg`` through the
+offsets of the merged source, its shifters and the formatter's scan (row
+H7). The complete flag and the three shift amounts are now registers, picked
+by the count's column like the fill. The description was reviewed before
+its RTL in the same way. The W2 mask and the shifter enables became
+registers after the review, by the same rule, once synthesis of the unpacker
+showed their fan-out on the path. The review worked the stall, drain, toggling-ready,
+short-packet, bank-clash, link-reset and small-build cases cycle by cycle and
+found every register equal to the value of the old formulas, so it reported
+no fault. It reported four ambiguities, each accepted and stated in the
+microarchitecture notes, and a gap in the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 9 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - I1
+     - The complete flag's column tests two lines, but their numbering was not
+       given. A reader who numbers them in the next window, or who counts
+       only lines already in a staging line, clears the flag for a chunk of
+       59 words whose second line this edge's W2 placement opens, and the
+       next take covers the chunk alone.
+     - moderate
+     - The lines are the candidates of this cycle, numbered from the read
+       line, and a line opened by this edge's placement counts, the same
+       flags as the thermometer's.
+     - ring checker (complete flag against the thermometer), formatter unit
+       test
+   * - I2
+     - The amounts are right only modulo 512 and can look plausible while
+       the chunk is not complete; a reach flag without the complete flag
+       would count 59 entries of an arrival not offered. The carry formula
+       lacked its "otherwise 0".
+     - moderate
+     - Every use of the amounts is gated by the complete flag, and ``t1`` is
+       min(*W*, amount) only with a take, a complete chunk, the arrival in
+       R5 and an amount in 1 to *N* + *W* - 1.
+     - ring checker (amounts, ``t1`` drained), formatter unit test
+   * - I3
+     - The link reset cycle, whether its arrival is written, and the order
+       of reset, override and column were not stated. The reset values are
+       right only if W1 and W2 clear at the reset edge.
+     - minor
+     - Stated: nothing is written or taken in the cycle of the reset, W1
+       and W2 clear at its edge, and reset comes before the override, which
+       comes before the column.
+     - formatter unit test (link resets in mid-traffic), ring checker
+   * - I4
+     - The source and depth of n1 and LA, which now sit before the column
+       pick, were not given.
+     - minor
+     - n1 is the compaction unit's registered W1 count. LA is formed in R5.
+       The column needs *N* - ``fill``, which is ``shift_w1_reg`` while
+       ``t1`` is zero, so only two subtracts come before the pick.
+     - ``make synth`` not yet run on this change
+   * - I5
+     - The checker catches a slip in a column only in columns the tests
+       reach. Removing the second line's term from the complete flag's
+       column passed the formatter unit test on both builds (seed 1), so the
+       case of a chunk complete but for its second line is not reached.
+     - moderate
+     - No change to the design. The gap is listed under known issues.
+     - none yet
 

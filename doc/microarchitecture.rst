@@ -319,6 +319,12 @@ register               holds
                        pointer
 ``src_flag_reg``       slot and round-up flags of the chunk entries, aligned at
                        the read offset
+``complete_reg``       the chunk holds every placed word not taken
+``shift_*_reg``        *N* less the position of W2, the W1 copy and the
+                       arrival in *M*
+``w2_keep_reg``        mask of the words in W2
+``enable_reg``         each later part has an entry in *M* and the chunk is
+                       complete
 ``w1c_*``              the ring's copy of the write in W1, with ``w1c_kept``
                        and ``L1``
 ``t1_reg``             raw entries of the W1 copy taken as an arrival, not yet
@@ -351,7 +357,7 @@ W2         words from max(0, -s)       word *i* at s + *i*
 W1 copy    raw entries from ``t1``     raw entry *j* at o1 + *j*,
                                        o1 = ``fill`` - ``t1``
 arrival    raw entries from 0, if      raw entry *k* at oA + *k*,
-           the arrival is written      oA = o1 + ``L1``
+           a flit or beat is in R5     oA = o1 + ``L1``
 =========  ==========================  ======================================
 
 The parts are contiguous, so *M* holds an entry at every position below
@@ -361,13 +367,13 @@ but hold no word, and the formatter's scan passes over them as it does on
 the bypass. If the chunk is not complete, *M* is the chunk alone and no later
 part is reached. The slot and round-up flags of W2 words come from their tags
 and prefix lengths, those of the W1 copy and the arrival from the parse's
-flags. Each part passes a log shifter whose amount is formed in the cycle
-from registers, so the entries of the later parts reach the formatter's scan
-later than those of the chunk, whose flags come pre-aligned from
-``src_flag_reg``. On the small build that is about 970 ps into the cycle, and
-the path from ``carry_reg`` through the offsets and the scan misses the clock
-by 118.7 ps (``make synth``, synthesis step). The amounts are to be formed a
-cycle ahead.
+flags. Each part passes a log shifter whose amount, *N* less the part's
+position, is a register, and so are the complete flag and the mask of W2's
+words (below). The later parts therefore reach the scan through the shifter
+alone, and the chunk's flags come pre-aligned from ``src_flag_reg``. The
+arrival is offered whenever a flit or beat is in R5. A take happens only
+while the link is active, and then every arrival in R5 is written, so a take
+never reaches an arrival that is not written.
 
 The take. In a cycle in which the ring is the source (hold register empty,
 ring not empty) and the output register can load, the formatter takes the
@@ -382,6 +388,12 @@ counts *K* words, formed from registers:
   which also counts the ``t1`` entries taken in the cycle before; otherwise
   ``w1c_kept[t1]``.
 
+The ring adds the first two as one term, min(*N*, ``fill``) with a complete
+chunk and *c* otherwise (``t1`` is then zero). The prefix count
+``w1c_kept`` stops growing at ``L1``, so the third term is looked up at
+min(*N* - o1, *W*) without a compare with ``L1``, and it is zero when *N* -
+o1 is not positive (``fill`` >= *N*).
+
 *K* is at most *N*, because ``t1`` is not zero only when the W1 copy is the
 oldest part, and the copy holds at most one flit or beat. In a cycle without
 a take the count is ``w1c_kept[t1]``, so words taken as an arrival are
@@ -395,6 +407,57 @@ the count passes the placed words: its thermometer holds the fill - *K* W2
 words placed at this edge, up to the window, and it is empty when *K* covers
 the whole fill. Without a take and with ``t1`` not zero, the column has an
 empty thermometer and only moves the offset, and the window by at most a line.
+
+Amounts a cycle ahead. ``complete_reg`` and the three amounts
+``shift_w2_reg`` (*N* - s), ``shift_w1_reg`` (*N* - o1) and
+``shift_arrival_reg`` (*N* - oA) are next-state fields like the others. With
+n1 the W1 count (a register of the compaction unit, zero at a link reset)
+and LA the raw length of the arrival if it is written and 0 otherwise, the
+column of count *c* leads to ``fill`` - *c* + n1, ``w2_n`` = n1 and ``L1`` =
+LA in the next cycle, so s = ``fill`` - *c* there, and each field is picked
+from these columns:
+
+=====================  ======================================================
+register               value loaded from column *c*
+=====================  ======================================================
+``complete_reg``       set when ``fill`` <= *c*, or when ``fill`` - *c* <= *N*
+                       and both the line of ``rp`` + *c* and the line of the
+                       last placed word, ``rp`` + ``fill`` - 1, are among the
+                       candidate lines that enter the next window
+``shift_w2_reg``       (*N* - ``fill``) + *c*
+``shift_w1_reg``       (*N* - ``fill`` - n1) + *c*
+``shift_arrival_reg``  (*N* - ``fill`` - n1 - LA) + *c*
+=====================  ======================================================
+
+The lines are the candidates of this cycle, numbered from the read line (0
+to 3), and a line that this edge's W2 placement opens counts, as it does for
+the thermometer. Both lines are the same or neighbours, so the thermometer of
+the column then holds exactly ``fill`` - *c* entries. The term *N* -
+``fill`` is ``shift_w1_reg`` itself while ``t1`` is zero, and *N* otherwise
+(``fill`` is then zero), so the columns need two subtracts from registers,
+one of them after LA, and the constant *c*. The amounts are nine-bit two's
+complement and are exact modulo 512. While the chunk is not complete they can
+read as plausible values, so every use of them (the shifters, the present
+bits, the W1 term of *K* and ``t1``) is gated by ``complete_reg``. The
+enable of each part's shifter drives every bit of the part, so it is a
+register too (``enable_reg``): the complete flag, an amount that lands an
+entry in *M* (0 to *N* + *W* - 1, and not 0 for the arrival) and, for the W1
+copy, a write. It is picked like the amounts, from a range test of each
+column's amount.
+
+A take that reaches into the arrival loads ``t1_reg`` with a value that is
+not zero, min(*W*, ``shift_arrival_reg``), formed only with a take, a complete
+chunk, the arrival in R5 and 0 < ``shift_arrival_reg`` < *N* + *W*. It covers
+everything older, so o1 = -``t1`` in the next cycle, and the two later
+amounts are loaded with *N* + ``t1`` and *N* + ``t1`` - LA instead of the
+column's values, and the two enables with the range of these amounts. Reset
+and ``fc_link_reset`` come first and load an empty ring (complete, every
+amount *N*, no W1 copy), then this override, then the column. The ring
+writes nothing and takes nothing in the cycle of ``fc_link_reset``, and W1
+and W2 are cleared at its edge. The mask of W2's words is loaded from the W1
+count in the same way. The ring checker recomputes the complete flag, the
+three amounts, the enables and the mask from each cycle's registers and
+asserts that they match.
 
 The arrival's part is not counted in *K*. When the take happens, the chunk is
 complete and the arrival is written, ``t1_reg`` is loaded with the arrival's
