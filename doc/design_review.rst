@@ -473,13 +473,14 @@ The small build missed the clock on the path from ``carry_reg`` through the
 offsets of the merged source, its shifters and the formatter's scan (row
 H7). The complete flag and the three shift amounts are now registers, picked
 by the count's column like the fill. The description was reviewed before
-its RTL in the same way. The W2 mask and the shifter enables became
-registers after the review, by the same rule, once synthesis of the unpacker
-showed their fan-out on the path. The review worked the stall, drain, toggling-ready,
+its RTL in the same way. The review worked the stall, drain, toggling-ready,
 short-packet, bank-clash, link-reset and small-build cases cycle by cycle and
 found every register equal to the value of the old formulas, so it reported
 no fault. It reported four ambiguities, each accepted and stated in the
-microarchitecture notes, and a gap in the tests.
+microarchitecture notes, and a gap in the tests. The W2 mask and the
+shifter enables became registers after the review, by the same rule, once
+synthesis of the unpacker showed their fan-out on the path. That step was not
+reviewed; the ring checker asserts both against the old formulas.
 
 .. list-table::
    :header-rows: 1
