@@ -40,7 +40,9 @@ export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 5
 
 # HOOKS
-# The reset is timed from clock tree synthesis on (rgl_link.sdc), and the
-# final report leaves a summary for layout_report.sh.
+# Pins move up to M6 and M7 only where M4 and M5 cannot hold them
+# (pin_layers.tcl). The reset is timed from clock tree synthesis on
+# (rgl_link.sdc), and the final report leaves a summary for layout_report.sh.
+export PRE_IO_PLACEMENT_TCL = $(SYN_HOME)/pin_layers.tcl
 export PRE_CTS_TCL = $(SYN_HOME)/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_HOME)/layout_summary.tcl
