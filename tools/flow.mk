@@ -138,7 +138,15 @@ pnr_equiv_cmd = cd $(ROOT) && d=$(call pnr_equiv_dir,$(1),$(2)) && rm -rf $$d &&
 # the netlist already in its folder), then each unit of PNR_UNITS, or of
 # PNR_UNITS_LANES, laid out, read and proved, for the target pnr
 PNR_SYNTH ?= 1
-pnr_checks = $(foreach b,$(PNR_BUILDS),$(if $(filter 1,$(PNR_SYNTH)),$(call check,synth-$(b),$(call synth_cmd,$(b)))) \
-  $(foreach u,$(or $(PNR_UNITS),$(PNR_UNITS_$(b))),$(call check,pnr-$(b)-$(u),$(call pnr_cmd,$(b),$(u))) \
-    $(call check,layout-$(b)-$(u),$(call pnr_report_cmd,$(b),$(u))) \
-    $(call check,routed-equiv-$(b)-$(u),$(call pnr_equiv_cmd,$(b),$(u)))))
+pnr_units = $(or $(PNR_UNITS),$(PNR_UNITS_$(1)))
+pnr_synth_check = $(if $(filter 1,$(PNR_SYNTH)),$(call check,synth-$(1),$(call synth_cmd,$(1))))
+pnr_layout_check = $(call check,pnr-$(1)-$(2),$(call pnr_cmd,$(1),$(2))) \
+  $(call check,layout-$(1)-$(2),$(call pnr_report_cmd,$(1),$(2)))
+pnr_equiv_check = $(call check,routed-equiv-$(1)-$(2),$(call pnr_equiv_cmd,$(1),$(2)))
+pnr_checks = $(foreach b,$(PNR_BUILDS),$(call pnr_synth_check,$(b)) \
+  $(foreach u,$(call pnr_units,$(b)),$(call pnr_layout_check,$(b),$(u)) $(call pnr_equiv_check,$(b),$(u))))
+# The same steps split in two, for the targets pnr-layout and pnr-equiv, so
+# that a unit's proof can run beside the next unit's layout.
+pnr_layout_checks = $(foreach b,$(PNR_BUILDS),$(call pnr_synth_check,$(b)) \
+  $(foreach u,$(call pnr_units,$(b)),$(call pnr_layout_check,$(b),$(u))))
+pnr_equiv_checks = $(foreach b,$(PNR_BUILDS),$(foreach u,$(call pnr_units,$(b)),$(call pnr_equiv_check,$(b),$(u))))
