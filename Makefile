@@ -90,7 +90,7 @@ slang_lint = cd $(ROOT) && slang --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS
   --top $(TOP) -G LANES=$(1) $(RTL_SOURCES)
 
 .DEFAULT_GOAL := help
-.PHONY: help lint test elab model synth pnr mutants clean rtl-build
+.PHONY: help lint test elab model synth pnr pnr-layout pnr-equiv mutants clean rtl-build
 
 help:
 	@echo "make lint      Verilator and slang on each build ($(BUILDS))"
@@ -101,6 +101,7 @@ help:
 	@echo "make model     the protocol models (not in CI)"
 	@echo "make synth     synthesis of each build ($(BUILDS)), reports in build/synth/lanesN, and its equivalence"
 	@echo "make pnr       synthesis, then layout, layout checks and routed equivalence of each unit (not in CI)"
+	@echo "make pnr-layout  the same without the routed equivalence, which make pnr-equiv runs on the layouts"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
 	@echo "make mutant-proofs  equivalence proofs of the mutants that survive their tests"
 	@echo "make clean     remove build/"
@@ -167,6 +168,12 @@ synth:
 
 pnr:
 	@st=0; $(pnr_checks) exit $$st
+
+pnr-layout:
+	@st=0; $(pnr_layout_checks) exit $$st
+
+pnr-equiv:
+	@st=0; $(pnr_equiv_checks) exit $$st
 
 mutants:
 	@dv/mutants/run.sh $(MUTANT_JOBS) $(MUTANT_UNITS)
