@@ -76,8 +76,8 @@ MUTANT_JOBS ?= $(shell nproc)
 # as its parse, ring and format parts. PNR_UNITS picks units of every build in
 # PNR_BUILDS; by default each build takes its own list, smallest first.
 PNR_BUILDS ?= $(BUILDS)
-PNR_UNITS_16 ?= rgl_regs rgl_flow_control rgl_width_ctrl rgl_lane_stripe rgl_tx_packer \
-  rgl_tx_protect rgl_replay rgl_rx_sequencer rgl_rx_fec rgl_rx_format rgl_rx_ring rgl_rx_parse
+PNR_UNITS_16 ?= rgl_width_ctrl rgl_flow_control rgl_regs rgl_lane_stripe rgl_rx_sequencer \
+  rgl_replay rgl_tx_protect rgl_rx_fec rgl_tx_packer rgl_rx_ring rgl_rx_format rgl_rx_parse
 PNR_UNITS_4 ?= rgl_regs rgl_flow_control rgl_width_ctrl rgl_lane_stripe rgl_tx_packer \
   rgl_tx_protect rgl_replay rgl_rx_sequencer rgl_rx_fec rgl_rx_format rgl_rx_ring rgl_rx_beat_parse
 
