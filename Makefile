@@ -69,8 +69,8 @@ MUTANT_JOBS ?= $(shell nproc)
 # as its parse, ring and format parts. PNR_UNITS picks units of every build in
 # PNR_BUILDS; by default each build takes its own list, smallest first.
 PNR_BUILDS ?= $(BUILDS)
-PNR_UNITS_16 ?= rgl_regs rgl_flow_control rgl_width_ctrl rgl_lane_stripe rgl_tx_packer \
-  rgl_tx_protect rgl_replay rgl_rx_sequencer rgl_rx_fec rgl_rx_format rgl_rx_ring rgl_rx_parse
+PNR_UNITS_16 ?= rgl_width_ctrl rgl_flow_control rgl_regs rgl_lane_stripe rgl_rx_sequencer \
+  rgl_replay rgl_tx_protect rgl_rx_fec rgl_tx_packer rgl_rx_ring rgl_rx_format rgl_rx_parse
 PNR_UNITS_4 ?= rgl_regs rgl_flow_control rgl_width_ctrl rgl_lane_stripe rgl_tx_packer \
   rgl_tx_protect rgl_replay rgl_rx_sequencer rgl_rx_fec rgl_rx_format rgl_rx_ring rgl_rx_beat_parse
 
@@ -83,7 +83,7 @@ slang_lint = cd $(ROOT) && slang --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS
   --top $(TOP) -G LANES=$(1) $(RTL_SOURCES)
 
 .DEFAULT_GOAL := help
-.PHONY: help lint test elab model synth netlist-sim pnr mutants clean rtl-build
+.PHONY: help lint test elab model synth netlist-sim pnr pnr-layout pnr-equiv mutants clean rtl-build
 
 help:
 	@echo "make lint      Verilator and slang on each build ($(BUILDS))"
@@ -95,6 +95,7 @@ help:
 	@echo "make netlist-sim  clean traffic on the netlists of make synth (not in CI)"
 	@echo "make synth     synthesis of each build ($(BUILDS)), reports in build/synth/lanesN, and its equivalence"
 	@echo "make pnr       synthesis, then layout, layout checks and routed equivalence of each unit (not in CI)"
+	@echo "make pnr-layout  the same without the routed equivalence, which make pnr-equiv runs on the layouts"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
 	@echo "make mutant-proofs  equivalence proofs of the mutants that survive their tests"
 	@echo "make clean     remove build/"
@@ -166,6 +167,12 @@ netlist-sim:
 
 pnr:
 	@st=0; $(pnr_checks) exit $$st
+
+pnr-layout:
+	@st=0; $(pnr_layout_checks) exit $$st
+
+pnr-equiv:
+	@st=0; $(pnr_equiv_checks) exit $$st
 
 mutants:
 	@dv/mutants/run.sh $(MUTANT_JOBS) $(MUTANT_UNITS)
