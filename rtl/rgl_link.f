@@ -22,6 +22,8 @@ rtl/rgl_rx_fec.v
 rtl/rgl_hold_buffer.v
 rtl/rgl_hold_beat_buffer.v
 rtl/rgl_rx_sequencer.v
+rtl/rgl_rx_parse_jump.v
+rtl/rgl_rx_parse_reach.v
 rtl/rgl_rx_parse_decode.v
 rtl/rgl_rx_parse_double.v
 rtl/rgl_rx_parse_chain.v

@@ -2,8 +2,6 @@
 // A pointer travels as two one-hot groups of 8 (word bits 5:3 and 2:0), so a
 // lookup selects an entry with one AND gate and no decoder.
 
-localparam WORDS = `RGL_PAY_WORDS;
-localparam SHORT_WORDS = 7;  // packets below 8 body words
 localparam HTW = NODES * HW;  // one two-hot table
 
 // TABLE LOOKUP, outer[inner[node]] as an AND-OR tree

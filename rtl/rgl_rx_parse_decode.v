@@ -29,6 +29,9 @@ module rgl_rx_parse_decode #(
     output reg  [      NODES*HW-1:0] r3_ptr4
 );
 
+  localparam WORDS = `RGL_PAY_WORDS;
+  localparam SHORT_WORDS = 7;  // packets below 8 body words
+
   `include "rgl_rx_parse.vh"
 
   integer                p;
@@ -47,8 +50,8 @@ module rgl_rx_parse_decode #(
   reg     [   NODES-1:0] r2_exact;
   reg     [NODES*CW-1:0] r2_exit;
   reg     [     HTW-1:0] r2_ptr1;
-  reg     [     HTW-1:0] r2_ptr2;
-  reg     [     HTW-1:0] r2_ptr4;
+  wire    [     HTW-1:0] r2_ptr2;
+  wire    [     HTW-1:0] r2_ptr4;
   reg     [         8:0] r2_next;
   reg     [         7:0] r2_low_hot;  // successor bits 2:0
   reg     [         7:0] r2_high_hot;  // successor bits 5:3, without and with the carry
@@ -99,13 +102,28 @@ module rgl_rx_parse_decode #(
       r2_ptr1[HW*p+:HW] = ptr_hot(p);
       r2_exit[CW*p+:CW] = {CW{1'b0}};
     end
-    for (p = 0; p < NODES; p = p + 1) begin
-      r2_ptr2[HW*p+:HW] = ptr_jump(r2_ptr1, r2_ptr1, p);
-    end
-    for (p = 0; p < NODES; p = p + 1) begin
-      r2_ptr4[HW*p+:HW] = ptr_jump(r2_ptr2, r2_ptr2, p);
-    end
   end
+
+  // R2 DOUBLING
+  // Each lookup is a module of its own, so that the equivalence job of each
+  // holds a single level of the doubling.
+  rgl_rx_parse_jump #(
+      .NODES(NODES),
+      .HW   (HW)
+  ) u_jump2 (
+      .outer_ptr(r2_ptr1),
+      .inner_ptr(r2_ptr1),
+      .jump     (r2_ptr2)
+  );
+
+  rgl_rx_parse_jump #(
+      .NODES(NODES),
+      .HW   (HW)
+  ) u_jump4 (
+      .outer_ptr(r2_ptr2),
+      .inner_ptr(r2_ptr2),
+      .jump     (r2_ptr4)
+  );
 
   // R3 REGISTERS
   always @(posedge clk) begin

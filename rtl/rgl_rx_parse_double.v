@@ -40,69 +40,113 @@ module rgl_rx_parse_double #(
     output reg  [`RGL_PAY_WORDS*7-1:0] r4_short_end
 );
 
+  localparam WORDS = `RGL_PAY_WORDS;
+  localparam SHORT_WORDS = 7;  // packets below 8 body words
+
   `include "rgl_rx_parse.vh"
 
   integer p;
-  integer q;
   integer d;
-  integer k;
 
   // R3 DOUBLING
   // Pointers 3 and 5 to 8 steps on give each node's reach row, which R4
   // looks up in place of an eighth of the walk; 16, 24 and 32 steps on stay
-  // pointers.
-  reg [HTW-1:0] r3_ptr3;
-  reg [HTW-1:0] r3_ptr5;
-  reg [HTW-1:0] r3_ptr6;
-  reg [HTW-1:0] r3_ptr7;
-  reg [HTW-1:0] r3_ptr8;
-  reg [HTW-1:0] r3_ptr16;
-  reg [HTW-1:0] r3_ptr24;
-  reg [HTW-1:0] r3_ptr32;
-  reg [NODES*NODES-1:0] r3_reach;  // one row per node, 0 to 7 steps on
-  reg [HW*7-1:0] r3_near;  // one node's pointers 1 to 7 steps on
-  reg [WORDS*7-1:0] r3_short_end;  // prefix d words back opens a packet of d body words
-  reg [`RGL_LEN_W-1:0] r3_len;
+  // pointers. Each lookup is a module of its own, so that the equivalence
+  // job of each holds a single level of the doubling.
+  wire [          HTW-1:0] r3_ptr3;
+  wire [          HTW-1:0] r3_ptr5;
+  wire [          HTW-1:0] r3_ptr6;
+  wire [          HTW-1:0] r3_ptr7;
+  wire [          HTW-1:0] r3_ptr8;
+  wire [          HTW-1:0] r3_ptr16;
+  wire [          HTW-1:0] r3_ptr24;
+  wire [          HTW-1:0] r3_ptr32;
+  wire [  NODES*NODES-1:0] r3_reach;  // one row per node, 0 to 7 steps on
+  reg  [      WORDS*7-1:0] r3_short_end;  // prefix d words back opens a packet of d body words
+  reg  [ `RGL_LEN_W-1:0] r3_len;
 
+  rgl_rx_parse_jump #(
+      .NODES(NODES),
+      .HW   (HW)
+  ) u_jump3 (
+      .outer_ptr(r3_ptr2),
+      .inner_ptr(r3_ptr1),
+      .jump     (r3_ptr3)
+  );
+
+  rgl_rx_parse_jump #(
+      .NODES(NODES),
+      .HW   (HW)
+  ) u_jump5 (
+      .outer_ptr(r3_ptr4),
+      .inner_ptr(r3_ptr1),
+      .jump     (r3_ptr5)
+  );
+
+  rgl_rx_parse_jump #(
+      .NODES(NODES),
+      .HW   (HW)
+  ) u_jump6 (
+      .outer_ptr(r3_ptr4),
+      .inner_ptr(r3_ptr2),
+      .jump     (r3_ptr6)
+  );
+
+  rgl_rx_parse_jump #(
+      .NODES(NODES),
+      .HW   (HW)
+  ) u_jump8 (
+      .outer_ptr(r3_ptr4),
+      .inner_ptr(r3_ptr4),
+      .jump     (r3_ptr8)
+  );
+
+  rgl_rx_parse_jump #(
+      .NODES(NODES),
+      .HW   (HW)
+  ) u_jump7 (
+      .outer_ptr(r3_ptr4),
+      .inner_ptr(r3_ptr3),
+      .jump     (r3_ptr7)
+  );
+
+  rgl_rx_parse_jump #(
+      .NODES(NODES),
+      .HW   (HW)
+  ) u_jump16 (
+      .outer_ptr(r3_ptr8),
+      .inner_ptr(r3_ptr8),
+      .jump     (r3_ptr16)
+  );
+
+  rgl_rx_parse_jump #(
+      .NODES(NODES),
+      .HW   (HW)
+  ) u_jump24 (
+      .outer_ptr(r3_ptr16),
+      .inner_ptr(r3_ptr8),
+      .jump     (r3_ptr24)
+  );
+
+  rgl_rx_parse_jump #(
+      .NODES(NODES),
+      .HW   (HW)
+  ) u_jump32 (
+      .outer_ptr(r3_ptr16),
+      .inner_ptr(r3_ptr16),
+      .jump     (r3_ptr32)
+  );
+
+  rgl_rx_parse_reach #(
+      .NODES(NODES),
+      .HW   (HW)
+  ) u_reach (
+      .steps({r3_ptr7, r3_ptr6, r3_ptr5, r3_ptr4, r3_ptr3, r3_ptr2, r3_ptr1}),
+      .reach(r3_reach)
+  );
+
+  // SHORT PACKET ENDS
   always @* begin
-    for (p = 0; p < NODES; p = p + 1) begin
-      r3_ptr3[HW*p+:HW] = ptr_jump(r3_ptr2, r3_ptr1, p);
-      r3_ptr5[HW*p+:HW] = ptr_jump(r3_ptr4, r3_ptr1, p);
-      r3_ptr6[HW*p+:HW] = ptr_jump(r3_ptr4, r3_ptr2, p);
-      r3_ptr8[HW*p+:HW] = ptr_jump(r3_ptr4, r3_ptr4, p);
-    end
-    for (p = 0; p < NODES; p = p + 1) begin
-      r3_ptr7[HW*p+:HW]  = ptr_jump(r3_ptr4, r3_ptr3, p);
-      r3_ptr16[HW*p+:HW] = ptr_jump(r3_ptr8, r3_ptr8, p);
-    end
-    for (p = 0; p < NODES; p = p + 1) begin
-      r3_ptr24[HW*p+:HW] = ptr_jump(r3_ptr16, r3_ptr8, p);
-      r3_ptr32[HW*p+:HW] = ptr_jump(r3_ptr16, r3_ptr16, p);
-    end
-
-    // reach rows, upper triangular as successors never point backwards
-    for (p = 0; p < NODES; p = p + 1) begin
-      r3_near = {
-        r3_ptr7[HW*p+:HW],
-        r3_ptr6[HW*p+:HW],
-        r3_ptr5[HW*p+:HW],
-        r3_ptr4[HW*p+:HW],
-        r3_ptr3[HW*p+:HW],
-        r3_ptr2[HW*p+:HW],
-        r3_ptr1[HW*p+:HW]
-      };
-      for (q = 0; q < NODES; q = q + 1) begin
-        r3_reach[NODES*p+q] = q == p;
-        if (q > p) begin
-          for (k = 0; k < 7; k = k + 1) begin
-            if (r3_near[HW*k+8+q/8] && r3_near[HW*k+q%8]) begin
-              r3_reach[NODES*p+q] = 1'b1;
-            end
-          end
-        end
-      end
-    end
-
     for (p = 0; p < WORDS; p = p + 1) begin
       for (d = 1; d <= SHORT_WORDS; d = d + 1) begin
         if (p >= d) begin

@@ -10,7 +10,7 @@ VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j
 # Extra Verilator flags and a per-run argument, $(call VL_COV_RUN,NAME), set by the coverage target.
 VL_COV_FLAGS ?=
 VL_COV_RUN ?=
-UNPACKER_RTL = rtl/rgl_ram_1rw.v rtl/rgl_rx_parse_decode.v rtl/rgl_rx_parse_double.v \
+UNPACKER_RTL = rtl/rgl_ram_1rw.v rtl/rgl_rx_parse_jump.v rtl/rgl_rx_parse_reach.v rtl/rgl_rx_parse_decode.v rtl/rgl_rx_parse_double.v \
   rtl/rgl_rx_parse_chain.v rtl/rgl_rx_parse.v rtl/rgl_rx_beat_decode.v \
   rtl/rgl_rx_beat_parse.v rtl/rgl_rx_compact.v rtl/rgl_rx_beat_compact.v rtl/rgl_rx_ring_take.v \
   rtl/rgl_rx_ring_shift.v rtl/rgl_rx_ring_merge.v \

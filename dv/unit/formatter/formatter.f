@@ -1,5 +1,7 @@
 +incdir+rtl
 rtl/rgl_ram_1rw.v
+rtl/rgl_rx_parse_jump.v
+rtl/rgl_rx_parse_reach.v
 rtl/rgl_rx_parse_decode.v
 rtl/rgl_rx_parse_double.v
 rtl/rgl_rx_parse_chain.v
