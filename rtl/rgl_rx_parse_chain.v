@@ -35,6 +35,9 @@ module rgl_rx_parse_chain #(
     output reg                         ev_protocol
 );
 
+  localparam WORDS = `RGL_PAY_WORDS;
+  localparam SHORT_WORDS = 7;  // packets below 8 body words
+
   `include "rgl_rx_parse.vh"
 
   // word tags, shared with the ring and the formatter
@@ -59,7 +62,6 @@ module rgl_rx_parse_chain #(
   reg     [     CW-1:0] carry_next;
   reg     [  NODES-1:0] carry_hot_next;
   reg     [     CW-1:0] r4_carry_left;  // carry past this flit
-  reg     [  WORDS-1:0] r4_exit_hit;
   reg                   open_short_next;
   reg                   r4_inside;
   reg     [  NODES-1:0] r4_walk_far;
@@ -79,6 +81,24 @@ module rgl_rx_parse_chain #(
   reg     [2*WORDS-1:0] r4_tag;
   reg     [  WORDS-1:0] r4_add;
   reg     [  WORDS-1:0] r4_round;
+
+  // EXIT TREE
+  // The fields of the chain's last node are ORed over the nodes in levels of
+  // four. The first two levels are kept nets: synthesis of the whole block
+  // built this OR on the carry loop as a chain of some 18 gates, and the
+  // kept levels hold it to a tree.
+  localparam EXIT_W = NODES + CW + 1;  // one-hot carry, carry, short packet open
+  localparam GROUPS = (WORDS + 3) / 4;
+  localparam QUADS = (GROUPS + 3) / 4;
+
+  integer                g;
+  reg     [WORDS*EXIT_W-1:0] r4_node_field;
+  (* keep *)
+  reg     [GROUPS*EXIT_W-1:0] r4_exit_group;
+  (* keep *)
+  reg     [QUADS*EXIT_W-1:0] r4_exit_quad;
+  reg     [      EXIT_W-1:0] r4_exit_field;
+  reg     [       NODES-1:0] r4_exit_hot;
 
   always @* begin
     r4_deliver = r4_valid && in_deliver && link_active && !link_reset;
@@ -115,34 +135,51 @@ module rgl_rx_parse_chain #(
     // the chain inside the used words, and the node it leaves them from
     r4_chain = r4_walk & r4_below & {NODES{r4_inside}};
     r4_leave = r4_chain & r4_cross;
-    for (d = 0; d < CW; d = d + 1) begin
-      for (p = 0; p < WORDS; p = p + 1) begin
-        r4_exit_hit[p] = r4_leave[p] && r4_node_exit[CW*p+d];
+
+    // The one-hot carry picks decoded exits, so no decoder follows the walk.
+    for (p = 0; p < WORDS; p = p + 1) begin
+      for (q = 0; q < NODES; q = q + 1) begin
+        r4_node_field[EXIT_W*p+q] = r4_node_exit[CW*p+:CW] == q[CW-1:0];
       end
-      r4_exit[d] = |r4_exit_hit;
+      r4_node_field[EXIT_W*p+NODES+:CW] = r4_node_exit[CW*p+:CW];
+      r4_node_field[EXIT_W*p+NODES+CW] = r4_short[p];
     end
-    r4_exit_short = |(r4_leave & r4_short);
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      r4_exit_group[EXIT_W*g+:EXIT_W] = {EXIT_W{1'b0}};
+      for (p = 4 * g; p < 4 * g + 4 && p < WORDS; p = p + 1) begin
+        if (r4_leave[p]) begin
+          r4_exit_group[EXIT_W*g+:EXIT_W] = r4_exit_group[EXIT_W*g+:EXIT_W] |
+              r4_node_field[EXIT_W*p+:EXIT_W];
+        end
+      end
+    end
+    for (g = 0; g < QUADS; g = g + 1) begin
+      r4_exit_quad[EXIT_W*g+:EXIT_W] = {EXIT_W{1'b0}};
+      for (p = 4 * g; p < 4 * g + 4 && p < GROUPS; p = p + 1) begin
+        r4_exit_quad[EXIT_W*g+:EXIT_W] = r4_exit_quad[EXIT_W*g+:EXIT_W] |
+            r4_exit_group[EXIT_W*p+:EXIT_W];
+      end
+    end
+    r4_exit_field = {EXIT_W{1'b0}};
+    for (g = 0; g < QUADS; g = g + 1) begin
+      r4_exit_field = r4_exit_field | r4_exit_quad[EXIT_W*g+:EXIT_W];
+    end
+    r4_exit_hot   = r4_exit_field[NODES-1:0];
+    r4_exit       = r4_exit_field[NODES+:CW];
+    r4_exit_short = r4_exit_field[NODES+CW];
+
     r4_end_zero   = |(r4_chain & r4_exact);
     if (r4_inside) begin
       carry_next = r4_exit;
+      carry_hot_next = r4_exit_hot;
       open_short_next = r4_exit_short;
     end else begin
       carry_next = r4_carry_left;
-      open_short_next = open_short_reg;
-      r4_end_zero = carry_reg == {2'b00, r4_count};
-    end
-    // The one-hot carry picks decoded exits, so no decoder follows the walk.
-    // Each bit is one OR over the nodes, written as a reduction so that it
-    // is built as a tree.
-    for (q = 0; q < NODES; q = q + 1) begin
-      for (p = 0; p < WORDS; p = p + 1) begin
-        r4_exit_hit[p] = r4_leave[p] && r4_node_exit[CW*p+:CW] == q[CW-1:0];
-      end
-      if (r4_inside) begin
-        carry_hot_next[q] = |r4_exit_hit;
-      end else begin
+      for (q = 0; q < NODES; q = q + 1) begin
         carry_hot_next[q] = r4_carry_left == q[CW-1:0];
       end
+      open_short_next = open_short_reg;
+      r4_end_zero = carry_reg == {2'b00, r4_count};
     end
 
     // word tags
