@@ -37,13 +37,16 @@ if {$top eq "rgl_link"} {
 
 # The receive unpacker holds most of the cells and was still undecided after
 # 15 minutes as one equivalence job, so its parts stay modules too, and so do
-# the stages of the large build's parse. The RAM wrapper is flattened. The
-# parse differs by build, so each part is named by a pattern that fits only
-# that name (last letter as ?), which warns instead of failing in the build
-# that does not hold it.
-set parted {rgl_rx_unpacker rgl_rx_parse}
+# the stages of the parse and each lookup level of their pointer doubling,
+# so that no job holds two levels of lookups. The RAM wrapper is flattened.
+# The parse differs by build, so each part is named by a pattern that fits
+# only that name (last letter as ?), which warns instead of failing in the
+# build that does not hold it. A part that stands in several places may be
+# written in variants (name$1 ..), which equiv.sh proves together.
+set parted {rgl_rx_unpacker rgl_rx_parse rgl_rx_parse_decode rgl_rx_parse_double
+  rgl_rx_beat_parse rgl_rx_beat_decode}
 if {$top ni [concat rgl_link rgl_rx_unpacker]} {
-  set parted [lsearch -all -inline -exact $parted $top]
+  set parted [lrange $parted 1 end]
 }
 foreach unit $parted {
   foreach {match part} [regexp -all -inline -line {^\s*(rgl_\w+)\s+(?:#\(|u_\w+\s*\()} [read_text rtl/$unit.v]] {
@@ -52,6 +55,7 @@ foreach unit $parted {
     }
   }
 }
+set unit_modules [lsort -unique $unit_modules]
 if {[llength $unit_modules] > 0} {
   set_keep_hierarchy -in_place $unit_modules
 }
