@@ -38,30 +38,41 @@ awk '
   $1 == "module" { current = $2; sub(/\(.*/, "", current); next }
   ($1 in defined) && $1 != current { print $1, current }
 ' "$net" "$net" | sort -u >"$out/parents.txt"
-kept=$(cut -d' ' -f1 "$out/parents.txt" | tr '\n' ' ')
+# A module that synthesis built differently in several places is written in
+# variants (name$1 ..); each job takes a module of the RTL with all its
+# variants, and a variant in a box is named as its module.
+base_of() { echo "${1%%\$*}"; }
+kept=$(cut -d' ' -f1 "$out/parents.txt" | sort -u | tr '\n' ' ')
 [ -n "$kept" ] || { echo "FAIL equiv-$lanes"; echo "  the netlist keeps no module below $top"; exit 1; }
-if [ "$(cut -d' ' -f1 "$out/parents.txt" | uniq -d)" ]; then
-  echo "FAIL equiv-$lanes"
-  echo "  a kept module has several parents: $(cut -d' ' -f1 "$out/parents.txt" | uniq -d | tr '\n' ' ')"
-  exit 1
-fi
+kept_bases=$(for module in $kept; do base_of "$module"; done | sort -u | tr '\n' ' ')
+# path_of BASE: the variants of BASE and every module above them up to the top
 path_of() {
-  local module=$1 path=$1
-  while [ "$module" != "$top" ]; do
-    module=$(awk -v m="$module" '$1 == m { print $2 }' "$out/parents.txt")
-    [ -n "$module" ] || return 1
-    path="$module $path"
+  local path="" module open
+  open=$(for module in $kept; do [ "$(base_of "$module")" != "$1" ] || echo "$module"; done)
+  [ "$1" != "$top" ] || open=$top
+  [ -n "$open" ] || return 1
+  while [ -n "$open" ]; do
+    set -- $open
+    module=$1
+    shift
+    open="$*"
+    [[ " $path " != *" $module "* ]] || continue
+    path="$path $module"
+    [ "$module" != "$top" ] || continue
+    parents=$(awk -v m="$module" '$1 == m { print $2 }' "$out/parents.txt")
+    [ -n "$parents" ] || return 1
+    open="$open $parents"
   done
   echo "$path"
 }
-jobs=${EQUIV_JOBS:-$kept $top}
+jobs=${EQUIV_JOBS:-$kept_bases $top}
 
-# cells MODULE: the cell instances of one module of the netlist, as
+# cells MODULES..: the cell instances of these modules of the netlist, as
 # synthesis writes them or as the router does (after layout)
 cells() {
-  awk -v m="$1" '
-    $1 == "module" { name = $2; sub(/\(.*/, "", name); inside = name == m; next }
-    inside && /^ +[A-Za-z_][A-Za-z0-9_]* +[^ ]+ +\(/ && $1 !~ /^(input|output|inout|wire|assign)$/ { count++ }
+  awk -v want=" $* " '
+    $1 == "module" { name = $2; sub(/\(.*/, "", name); inside = index(want, " " name " ") > 0; next }
+    inside && /^ +[A-Za-z_][A-Za-z0-9_$]* +[^ ]+ +\(/ && $1 !~ /^(input|output|inout|wire|assign)$/ { count++ }
     END { print count + 0 }
   ' "$net"
 }
@@ -87,7 +98,7 @@ refused() {
   failed=1 judged=$((judged + 1))
 }
 
-for module in $top $kept; do
+for module in $top $kept_bases; do
   [[ " $jobs " == *" $module "* ]] || continue
   name=equiv-$lanes-$module
   dir=$out/$module
@@ -96,10 +107,19 @@ for module in $top $kept; do
     refused "$name" "no path from $top to $module"
     continue
   fi
-  boxes=()
+  boxes=() boxed=() split=""
   for other in $kept; do
-    [[ " $path " == *" $other "* ]] || boxes+=(--blackbox "$other")
+    [[ " $path " != *" $other "* ]] || continue
+    boxed+=("$other")
+    [[ " ${boxes[*]} " == *" $(base_of "$other") "* ]] || boxes+=(--blackbox "$(base_of "$other")")
+    for inside in $path; do
+      [ "$(base_of "$inside")" != "$(base_of "$other")" ] || split=$other
+    done
   done
+  if [ -n "$split" ]; then
+    refused "$name" "$(base_of "$split") has variants both inside and outside the job"
+    continue
+  fi
 
   # golden: the design with the other kept modules as boxes
   if ! gatesyn ref --top $top -G LANES="$lanes" -D RGL_USE_MACROS --empty-blackboxes "${boxes[@]}" \
@@ -109,7 +129,7 @@ for module in $top $kept; do
   fi
   # The boxes are the kept modules alone: macros come from their Liberty files.
   golden="'in/ref.v'" candidate="'in/net.v'"
-  awk -v kept=" $kept " '
+  awk -v kept=" $kept_bases " '
     /^\(\*/ && !keep { held = held $0 "\n"; next }
     $1 == "module" { name = $2; sub(/\(.*/, "", name); keep = index(kept, " " name " ") > 0
                      if (keep) printf "%s", held
@@ -122,8 +142,9 @@ for module in $top $kept; do
   fi
 
   # candidate: the netlist's modules on the path, the standard cells and macros from Liberty
-  awk -v want=" $path " '
+  awk -v want=" $path " -v boxed=" ${boxed[*]} " '
     $1 == "module" { name = $2; sub(/\(.*/, "", name); keep = index(want, " " name " ") > 0 }
+    keep && index($1, "$") > 0 && index(boxed, " " $1 " ") > 0 { base = $1; sub(/\$.*/, "", base); sub(/[^ ]+/, base) }
     keep { print }
     $1 == "endmodule" { keep = 0 }
   ' "$net" >"$dir/in/net.v"
@@ -143,7 +164,7 @@ for module in $top $kept; do
     echo "threads: $threads"
     echo "budget_wall_s: $budget"
   } >"$dir/job.yaml"
-  run "$name" "$dir" "$(cells "$module")"
+  run "$name" "$dir" "$(cells $(for inside in $path; do [ "$(base_of "$inside")" != "$module" ] || echo "$inside"; done))"
 done
 
 # Every job asked for has a result.
