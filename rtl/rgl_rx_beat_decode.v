@@ -38,28 +38,28 @@ module rgl_rx_beat_decode (
   // Every word is decoded as if it were a prefix. A successor past the beat
   // makes a node terminal, so the doubling stays inside the beat; the carry
   // across beats is taken from the exits in R4.
-  reg [     `RGL_COUNT_W-1:0] r3_flit_used;
-  reg [                  4:0] r3_used;  // used words of this beat, 0 to 16
-  reg [            WORDS-1:0] r3_marker;
-  reg [            WORDS-1:0] r3_bad;
-  reg [            WORDS-1:0] r3_short;
-  reg [            WORDS-1:0] r3_below;  // inside the used words
-  reg [            WORDS-1:0] r3_cross;  // successor at or past the used words
-  reg [            WORDS-1:0] r3_exact;  // successor just past the used words
-  reg [         WORDS*CW-1:0] r3_exit;
-  reg [        WORDS*HOT-1:0] r3_exit_hot;
-  reg [               CW-1:0] r3_next;
-  reg [               CW-1:0] r3_left;
-  reg [                 31:0] r3_word;
-  reg [               TW-1:0] r3_ptr1;
-  reg [               TW-1:0] r3_ptr2;
-  reg [               TW-1:0] r3_ptr4;
-  reg [               TW-1:0] r3_ptr8;
-  reg [               TW-1:0] r3_reach1;  // nodes up to 1 step on, itself included
-  reg [               TW-1:0] r3_reach2;
-  reg [               TW-1:0] r3_reach4;
-  reg [               TW-1:0] r3_reach8;
-  reg [WORDS*SHORT_WORDS-1:0] r3_short_end;  // prefix d words back opens a packet of d body words
+  reg  [     `RGL_COUNT_W-1:0] r3_flit_used;
+  reg  [                  4:0] r3_used;  // used words of this beat, 0 to 16
+  reg  [            WORDS-1:0] r3_marker;
+  reg  [            WORDS-1:0] r3_bad;
+  reg  [            WORDS-1:0] r3_short;
+  reg  [            WORDS-1:0] r3_below;  // inside the used words
+  reg  [            WORDS-1:0] r3_cross;  // successor at or past the used words
+  reg  [            WORDS-1:0] r3_exact;  // successor just past the used words
+  reg  [         WORDS*CW-1:0] r3_exit;
+  reg  [        WORDS*HOT-1:0] r3_exit_hot;
+  reg  [               CW-1:0] r3_next;
+  reg  [               CW-1:0] r3_left;
+  reg  [                 31:0] r3_word;
+  reg  [               TW-1:0] r3_ptr1;
+  wire [               TW-1:0] r3_ptr2;
+  wire [               TW-1:0] r3_ptr4;
+  wire [               TW-1:0] r3_ptr8;
+  reg  [               TW-1:0] r3_reach1;  // nodes up to 1 step on, itself included
+  wire [               TW-1:0] r3_reach2;
+  wire [               TW-1:0] r3_reach4;
+  wire [               TW-1:0] r3_reach8;
+  reg  [WORDS*SHORT_WORDS-1:0] r3_short_end;  // prefix d words back opens a packet of d body words
 
   always @* begin
     r3_flit_used = (count > `RGL_PAY_WORDS) ? {`RGL_COUNT_W{1'b0}} : count;
@@ -96,25 +96,9 @@ module rgl_rx_beat_decode (
       end
     end
 
-    // doubling, with the set of nodes each one reaches
     for (p = 0; p < WORDS; p = p + 1) begin
       r3_reach1[WORDS*p+:WORDS] = r3_ptr1[WORDS*p+:WORDS];
       r3_reach1[WORDS*p+p] = 1'b1;
-    end
-    for (p = 0; p < WORDS; p = p + 1) begin
-      r3_ptr2[WORDS*p+:WORDS] = row_union(r3_ptr1, r3_ptr1[WORDS*p+:WORDS]);
-      r3_reach2[WORDS*p+:WORDS] = r3_reach1[WORDS*p+:WORDS] |
-          row_union(r3_reach1, r3_ptr1[WORDS*p+:WORDS]);
-    end
-    for (p = 0; p < WORDS; p = p + 1) begin
-      r3_ptr4[WORDS*p+:WORDS] = row_union(r3_ptr2, r3_ptr2[WORDS*p+:WORDS]);
-      r3_reach4[WORDS*p+:WORDS] = r3_reach2[WORDS*p+:WORDS] |
-          row_union(r3_reach2, r3_ptr2[WORDS*p+:WORDS]);
-    end
-    for (p = 0; p < WORDS; p = p + 1) begin
-      r3_ptr8[WORDS*p+:WORDS] = row_union(r3_ptr4, r3_ptr4[WORDS*p+:WORDS]);
-      r3_reach8[WORDS*p+:WORDS] = r3_reach4[WORDS*p+:WORDS] |
-          row_union(r3_reach4, r3_ptr4[WORDS*p+:WORDS]);
     end
 
     for (p = 0; p < WORDS; p = p + 1) begin
@@ -128,6 +112,30 @@ module rgl_rx_beat_decode (
       end
     end
   end
+
+  // DOUBLING
+  // with the set of nodes each one reaches, one module a step so that the
+  // equivalence job of each holds a single step
+  rgl_rx_beat_double u_double2 (
+      .ptr        (r3_ptr1),
+      .reach      (r3_reach1),
+      .ptr_twice  (r3_ptr2),
+      .reach_twice(r3_reach2)
+  );
+
+  rgl_rx_beat_double u_double4 (
+      .ptr        (r3_ptr2),
+      .reach      (r3_reach2),
+      .ptr_twice  (r3_ptr4),
+      .reach_twice(r3_reach4)
+  );
+
+  rgl_rx_beat_double u_double8 (
+      .ptr        (r3_ptr4),
+      .reach      (r3_reach4),
+      .ptr_twice  (r3_ptr8),
+      .reach_twice(r3_reach8)
+  );
 
   // R4 REGISTERS
   always @(posedge clk) begin

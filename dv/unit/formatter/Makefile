@@ -11,7 +11,7 @@ VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j
 VL_COV_FLAGS ?=
 VL_COV_RUN ?=
 UNPACKER_RTL = rtl/rgl_ram_1rw.v rtl/rgl_rx_parse_jump.v rtl/rgl_rx_parse_reach.v rtl/rgl_rx_parse_decode.v rtl/rgl_rx_parse_double.v \
-  rtl/rgl_rx_parse_chain.v rtl/rgl_rx_parse.v rtl/rgl_rx_beat_decode.v \
+  rtl/rgl_rx_parse_chain.v rtl/rgl_rx_parse.v rtl/rgl_rx_beat_double.v rtl/rgl_rx_beat_decode.v \
   rtl/rgl_rx_beat_parse.v rtl/rgl_rx_compact.v rtl/rgl_rx_beat_compact.v rtl/rgl_rx_ring_take.v \
   rtl/rgl_rx_ring_shift.v rtl/rgl_rx_ring_merge.v \
   rtl/rgl_rx_ring.v rtl/rgl_rx_credit.v rtl/rgl_rx_slot_scan.v rtl/rgl_rx_format.v \

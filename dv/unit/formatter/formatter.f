@@ -6,6 +6,7 @@ rtl/rgl_rx_parse_decode.v
 rtl/rgl_rx_parse_double.v
 rtl/rgl_rx_parse_chain.v
 rtl/rgl_rx_parse.v
+rtl/rgl_rx_beat_double.v
 rtl/rgl_rx_beat_decode.v
 rtl/rgl_rx_beat_parse.v
 rtl/rgl_rx_compact.v
