@@ -91,14 +91,14 @@ module rgl_rx_parse_chain #(
   localparam GROUPS = (WORDS + 3) / 4;
   localparam QUADS = (GROUPS + 3) / 4;
 
-  integer                g;
-  reg     [WORDS*EXIT_W-1:0] r4_node_field;
+  integer                     g;
+  reg     [ WORDS*EXIT_W-1:0] r4_node_field;
   (* keep *)
   reg     [GROUPS*EXIT_W-1:0] r4_exit_group;
   (* keep *)
-  reg     [QUADS*EXIT_W-1:0] r4_exit_quad;
-  reg     [      EXIT_W-1:0] r4_exit_field;
-  reg     [       NODES-1:0] r4_exit_hot;
+  reg     [ QUADS*EXIT_W-1:0] r4_exit_quad;
+  reg     [       EXIT_W-1:0] r4_exit_field;
+  reg     [        NODES-1:0] r4_exit_hot;
 
   always @* begin
     r4_deliver = r4_valid && in_deliver && link_active && !link_reset;
@@ -142,7 +142,7 @@ module rgl_rx_parse_chain #(
         r4_node_field[EXIT_W*p+q] = r4_node_exit[CW*p+:CW] == q[CW-1:0];
       end
       r4_node_field[EXIT_W*p+NODES+:CW] = r4_node_exit[CW*p+:CW];
-      r4_node_field[EXIT_W*p+NODES+CW] = r4_short[p];
+      r4_node_field[EXIT_W*p+NODES+CW]  = r4_short[p];
     end
     for (g = 0; g < GROUPS; g = g + 1) begin
       r4_exit_group[EXIT_W*g+:EXIT_W] = {EXIT_W{1'b0}};

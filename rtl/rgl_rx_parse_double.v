@@ -45,25 +45,25 @@ module rgl_rx_parse_double #(
 
   `include "rgl_rx_parse.vh"
 
-  integer p;
-  integer d;
+  integer                   p;
+  integer                   d;
 
   // R3 DOUBLING
   // Pointers 3 and 5 to 8 steps on give each node's reach row, which R4
   // looks up in place of an eighth of the walk; 16, 24 and 32 steps on stay
   // pointers. Each lookup is a module of its own, so that the equivalence
   // job of each holds a single level of the doubling.
-  wire [          HTW-1:0] r3_ptr3;
-  wire [          HTW-1:0] r3_ptr5;
-  wire [          HTW-1:0] r3_ptr6;
-  wire [          HTW-1:0] r3_ptr7;
-  wire [          HTW-1:0] r3_ptr8;
-  wire [          HTW-1:0] r3_ptr16;
-  wire [          HTW-1:0] r3_ptr24;
-  wire [          HTW-1:0] r3_ptr32;
-  wire [  NODES*NODES-1:0] r3_reach;  // one row per node, 0 to 7 steps on
-  reg  [      WORDS*7-1:0] r3_short_end;  // prefix d words back opens a packet of d body words
-  reg  [ `RGL_LEN_W-1:0] r3_len;
+  wire    [        HTW-1:0] r3_ptr3;
+  wire    [        HTW-1:0] r3_ptr5;
+  wire    [        HTW-1:0] r3_ptr6;
+  wire    [        HTW-1:0] r3_ptr7;
+  wire    [        HTW-1:0] r3_ptr8;
+  wire    [        HTW-1:0] r3_ptr16;
+  wire    [        HTW-1:0] r3_ptr24;
+  wire    [        HTW-1:0] r3_ptr32;
+  wire    [NODES*NODES-1:0] r3_reach;  // one row per node, 0 to 7 steps on
+  reg     [    WORDS*7-1:0] r3_short_end;  // prefix d words back opens a packet of d body words
+  reg     [ `RGL_LEN_W-1:0] r3_len;
 
   rgl_rx_parse_jump #(
       .NODES(NODES),

@@ -8,7 +8,7 @@ module rgl_rx_parse_jump #(
 ) (
     input  wire [NODES*HW-1:0] outer_ptr,
     input  wire [NODES*HW-1:0] inner_ptr,
-    output reg  [NODES*HW-1:0] jump       // outer_ptr[inner_ptr[node]]
+    output reg  [NODES*HW-1:0] jump        // outer_ptr[inner_ptr[node]]
 );
 
   `include "rgl_rx_parse.vh"
