@@ -42,8 +42,8 @@ R2      corrected payload visible (``fe_flit_words``, ``fe_flit_count``);
         unpacker decodes every word as a prefix and builds the successor
         pointers 1 to 4 steps on without the used-word count; CRC tree
 R3      CRC compare, link payload decode; unpacker forms the pointers 8,
-        16 and 32 steps on and, for every word, the words it reaches in
-        fewer than 32 steps
+        16, 24 and 32 steps on and, for every word, the words it reaches in
+        fewer than 8 steps
 R4      ``fe_good`` and ``fe_lp`` visible; sequencer decision
         (``sq_upk_deliver``); unpacker walks from its carry register to the
         prefix positions, applies the used-word count, and picks the exit
@@ -211,6 +211,38 @@ received link payload.
 The unpacker returns credits per pool as ``up_ret_hdr`` (packets) and
 ``up_ret_data`` (body words) once a packet's last word has left ``m_rx``. Flow
 control returns non-posted header credits on ``m_rx_np_done`` instead.
+
+Receive prefix parse
+~~~~~~~~~~~~~~~~~~~~
+
+On the large build the parse takes every payload word as a possible prefix
+and follows the chain of prefixes by pointer doubling, so no stage steps
+through the flit word by word. It is built as three stage modules, one per
+cycle:
+
+* ``rgl_rx_parse_decode`` (R2) decodes each word and builds the successor
+  pointers 1, 2 and 4 steps on, without the used-word count.
+* ``rgl_rx_parse_double`` (R3) builds the pointers 3, 5 to 8, 16, 24 and 32
+  steps on, and from the pointers 1 to 7 steps on the reach row of each word
+  (the words it reaches in 0 to 7 steps).
+* ``rgl_rx_parse_chain`` (R4) walks from the one-hot carry register 32 steps
+  and then 8, 16 and 24 steps on, adds the reach rows of the words found,
+  applies the used-word count and picks the exit carry.
+
+Each table lookup of the doubling is a module of its own
+(``rgl_rx_parse_jump``), and so are the reach rows (``rgl_rx_parse_reach``).
+Synthesis keeps them, so the netlist is proved equal to the RTL one lookup
+level at a time.
+
+The exit carry, its one-hot copy and the open short-packet flag are ORed over
+the words from the fields of the chain's last word. This OR lies on the carry
+loop. Synthesis of the whole block once built it as a chain of some 18 gates,
+so it is written in levels of four words, and the first two levels are kept
+nets.
+
+On the small build ``rgl_rx_beat_decode`` doubles its pointers in three steps
+of ``rgl_rx_beat_double``, and each step is kept as a module for the same
+reason.
 
 Receive ring and formatter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
