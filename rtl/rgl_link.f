@@ -22,13 +22,21 @@ rtl/rgl_rx_fec.v
 rtl/rgl_hold_buffer.v
 rtl/rgl_hold_beat_buffer.v
 rtl/rgl_rx_sequencer.v
-rtl/rgl_rx_parse_jump.v
+rtl/rgl_rx_parse_prefix.v
+rtl/rgl_rx_parse_step2.v
+rtl/rgl_rx_parse_step4.v
+rtl/rgl_rx_parse_step8.v
+rtl/rgl_rx_parse_step16.v
+rtl/rgl_rx_parse_step32.v
 rtl/rgl_rx_parse_reach.v
 rtl/rgl_rx_parse_decode.v
 rtl/rgl_rx_parse_double.v
 rtl/rgl_rx_parse_chain.v
 rtl/rgl_rx_parse.v
-rtl/rgl_rx_beat_double.v
+rtl/rgl_rx_beat_prefix.v
+rtl/rgl_rx_beat_step2.v
+rtl/rgl_rx_beat_step4.v
+rtl/rgl_rx_beat_step8.v
 rtl/rgl_rx_beat_decode.v
 rtl/rgl_rx_beat_parse.v
 rtl/rgl_rx_compact.v

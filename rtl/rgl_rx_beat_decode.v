@@ -1,4 +1,4 @@
-// Decode of one 16-word receive beat for the small build's parse: every word as a prefix, doubled pointers and reach sets.
+// Decode of one 16-word receive beat for the small build's parse: every word as a prefix, doubled pointers and reach sets, one module a level.
 
 `include "rgl_defs.vh"
 
@@ -22,119 +22,69 @@ module rgl_rx_beat_decode (
 );
 
   localparam WORDS = `RGL_BEAT_WORDS;
-  localparam PW = 4;  // word pointer
   localparam CW = 9;  // carry, 0 to 257 words
   localparam HOT = WORDS + 1;  // one-hot carry, word 16 is the next beat's word 0
   localparam SHORT_WORDS = 7;  // packets below 8 body words
   localparam TW = WORDS * WORDS;  // one one-hot table
 
-  integer p;
-  integer q;
-  integer d;
-
-  `include "rgl_rx_beat.vh"
-
-  // DECODE
-  // Every word is decoded as if it were a prefix. A successor past the beat
-  // makes a node terminal, so the doubling stays inside the beat; the carry
-  // across beats is taken from the exits in R4.
-  reg  [     `RGL_COUNT_W-1:0] r3_flit_used;
-  reg  [                  4:0] r3_used;  // used words of this beat, 0 to 16
-  reg  [            WORDS-1:0] r3_marker;
-  reg  [            WORDS-1:0] r3_bad;
-  reg  [            WORDS-1:0] r3_short;
-  reg  [            WORDS-1:0] r3_below;  // inside the used words
-  reg  [            WORDS-1:0] r3_cross;  // successor at or past the used words
-  reg  [            WORDS-1:0] r3_exact;  // successor just past the used words
-  reg  [         WORDS*CW-1:0] r3_exit;
-  reg  [        WORDS*HOT-1:0] r3_exit_hot;
-  reg  [               CW-1:0] r3_next;
-  reg  [               CW-1:0] r3_left;
-  reg  [                 31:0] r3_word;
-  reg  [               TW-1:0] r3_ptr1;
+  // R3 LEVELS
+  // The decode and each doubling step are modules of their own, and this
+  // module holds only the registers, so that the equivalence job of each
+  // module holds a single level. The steps to 4 and to 8 are alike but are
+  // two modules for that reason.
+  wire [                  4:0] r3_used;
+  wire [            WORDS-1:0] r3_marker;
+  wire [            WORDS-1:0] r3_bad;
+  wire [            WORDS-1:0] r3_short;
+  wire [            WORDS-1:0] r3_below;
+  wire [            WORDS-1:0] r3_cross;
+  wire [            WORDS-1:0] r3_exact;
+  wire [         WORDS*CW-1:0] r3_exit;
+  wire [        WORDS*HOT-1:0] r3_exit_hot;
+  wire [               TW-1:0] r3_ptr1;
   wire [               TW-1:0] r3_ptr2;
   wire [               TW-1:0] r3_ptr4;
   wire [               TW-1:0] r3_ptr8;
-  reg  [               TW-1:0] r3_reach1;  // nodes up to 1 step on, itself included
   wire [               TW-1:0] r3_reach2;
   wire [               TW-1:0] r3_reach4;
   wire [               TW-1:0] r3_reach8;
-  reg  [WORDS*SHORT_WORDS-1:0] r3_short_end;  // prefix d words back opens a packet of d body words
+  wire [WORDS*SHORT_WORDS-1:0] r3_short_end;
 
-  always @* begin
-    r3_flit_used = (count > `RGL_PAY_WORDS) ? {`RGL_COUNT_W{1'b0}} : count;
-    if (r3_flit_used[5:4] > beat) begin
-      r3_used = 5'd16;
-    end else if (r3_flit_used[5:4] == beat) begin
-      r3_used = {1'b0, r3_flit_used[3:0]};
-    end else begin
-      r3_used = 5'd0;
-    end
-
-    for (p = 0; p < WORDS; p = p + 1) begin
-      r3_word = words[32*p+:32];
-      r3_marker[p] = r3_word[`RGL_PFX_MARK];
-      r3_bad[p] = r3_word[`RGL_PFX_MARK] ? (r3_word[`RGL_PFX_CLASS] == 2'd3) : (r3_word != 32'd0);
-      r3_short[p] = r3_word[`RGL_PFX_MARK] && (r3_word[`RGL_PFX_LEN] < SHORT_WORDS);
-      r3_next = r3_word[`RGL_PFX_MARK] ? (p[CW-1:0] + {1'b0, r3_word[`RGL_PFX_LEN]} + 9'd2) :
-          (p[CW-1:0] + 9'd1);
-      r3_left = r3_next - {4'd0, r3_used};
-      // terminal nodes point at themselves
-      for (q = 0; q < WORDS; q = q + 1) begin
-        if (r3_next < WORDS) begin
-          r3_ptr1[WORDS*p+q] = r3_next[PW-1:0] == q[PW-1:0];
-        end else begin
-          r3_ptr1[WORDS*p+q] = q == p;
-        end
-      end
-      r3_below[p] = p < r3_used;
-      r3_cross[p] = r3_next >= {4'd0, r3_used};
-      r3_exact[p] = r3_next == {4'd0, r3_used};
-      r3_exit[CW*p+:CW] = r3_left;
-      for (q = 0; q < HOT; q = q + 1) begin
-        r3_exit_hot[HOT*p+q] = r3_left == q[CW-1:0];
-      end
-    end
-
-    for (p = 0; p < WORDS; p = p + 1) begin
-      r3_reach1[WORDS*p+:WORDS] = r3_ptr1[WORDS*p+:WORDS];
-      r3_reach1[WORDS*p+p] = 1'b1;
-    end
-
-    for (p = 0; p < WORDS; p = p + 1) begin
-      for (d = 1; d <= SHORT_WORDS; d = d + 1) begin
-        if (p >= d) begin
-          r3_short_end[SHORT_WORDS*p+d-1] = words[32*(p-d)+`RGL_PFX_MARK] &&
-              (words[32*(p-d)+:`RGL_LEN_W] == d[`RGL_LEN_W-1:0] - 1'b1);
-        end else begin
-          r3_short_end[SHORT_WORDS*p+d-1] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // DOUBLING
-  // with the set of nodes each one reaches, one module a step so that the
-  // equivalence job of each holds a single step
-  rgl_rx_beat_double u_double2 (
-      .ptr        (r3_ptr1),
-      .reach      (r3_reach1),
-      .ptr_twice  (r3_ptr2),
-      .reach_twice(r3_reach2)
+  rgl_rx_beat_prefix u_prefix (
+      .words       (words),
+      .beat        (beat),
+      .count       (count),
+      .r3_used     (r3_used),
+      .r3_marker   (r3_marker),
+      .r3_bad      (r3_bad),
+      .r3_short    (r3_short),
+      .r3_below    (r3_below),
+      .r3_cross    (r3_cross),
+      .r3_exact    (r3_exact),
+      .r3_exit     (r3_exit),
+      .r3_exit_hot (r3_exit_hot),
+      .r3_ptr1     (r3_ptr1),
+      .r3_short_end(r3_short_end)
   );
 
-  rgl_rx_beat_double u_double4 (
-      .ptr        (r3_ptr2),
-      .reach      (r3_reach2),
-      .ptr_twice  (r3_ptr4),
-      .reach_twice(r3_reach4)
+  rgl_rx_beat_step2 u_step2 (
+      .ptr1  (r3_ptr1),
+      .ptr2  (r3_ptr2),
+      .reach2(r3_reach2)
   );
 
-  rgl_rx_beat_double u_double8 (
-      .ptr        (r3_ptr4),
-      .reach      (r3_reach4),
-      .ptr_twice  (r3_ptr8),
-      .reach_twice(r3_reach8)
+  rgl_rx_beat_step4 u_step4 (
+      .ptr2  (r3_ptr2),
+      .reach2(r3_reach2),
+      .ptr4  (r3_ptr4),
+      .reach4(r3_reach4)
+  );
+
+  rgl_rx_beat_step8 u_step8 (
+      .ptr4  (r3_ptr4),
+      .reach4(r3_reach4),
+      .ptr8  (r3_ptr8),
+      .reach8(r3_reach8)
   );
 
   // R4 REGISTERS

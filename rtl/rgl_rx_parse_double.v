@@ -51,8 +51,9 @@ module rgl_rx_parse_double #(
   // R3 DOUBLING
   // Pointers 3 and 5 to 8 steps on give each node's reach row, which R4
   // looks up in place of an eighth of the walk; 16, 24 and 32 steps on stay
-  // pointers. Each lookup is a module of its own, so that the equivalence
-  // job of each holds a single level of the doubling.
+  // pointers. Each lookup level is a module of its own, and this stage holds
+  // only the registers and the short packet ends, so that the equivalence
+  // job of each module holds a single level.
   wire    [        HTW-1:0] r3_ptr3;
   wire    [        HTW-1:0] r3_ptr5;
   wire    [        HTW-1:0] r3_ptr6;
@@ -65,76 +66,38 @@ module rgl_rx_parse_double #(
   reg     [    WORDS*7-1:0] r3_short_end;  // prefix d words back opens a packet of d body words
   reg     [ `RGL_LEN_W-1:0] r3_len;
 
-  rgl_rx_parse_jump #(
+  rgl_rx_parse_step8 #(
       .NODES(NODES),
       .HW   (HW)
-  ) u_jump3 (
-      .outer_ptr(r3_ptr2),
-      .inner_ptr(r3_ptr1),
-      .jump     (r3_ptr3)
+  ) u_step8 (
+      .ptr1(r3_ptr1),
+      .ptr2(r3_ptr2),
+      .ptr4(r3_ptr4),
+      .ptr3(r3_ptr3),
+      .ptr5(r3_ptr5),
+      .ptr6(r3_ptr6),
+      .ptr8(r3_ptr8)
   );
 
-  rgl_rx_parse_jump #(
+  rgl_rx_parse_step16 #(
       .NODES(NODES),
       .HW   (HW)
-  ) u_jump5 (
-      .outer_ptr(r3_ptr4),
-      .inner_ptr(r3_ptr1),
-      .jump     (r3_ptr5)
+  ) u_step16 (
+      .ptr3 (r3_ptr3),
+      .ptr4 (r3_ptr4),
+      .ptr8 (r3_ptr8),
+      .ptr7 (r3_ptr7),
+      .ptr16(r3_ptr16)
   );
 
-  rgl_rx_parse_jump #(
+  rgl_rx_parse_step32 #(
       .NODES(NODES),
       .HW   (HW)
-  ) u_jump6 (
-      .outer_ptr(r3_ptr4),
-      .inner_ptr(r3_ptr2),
-      .jump     (r3_ptr6)
-  );
-
-  rgl_rx_parse_jump #(
-      .NODES(NODES),
-      .HW   (HW)
-  ) u_jump8 (
-      .outer_ptr(r3_ptr4),
-      .inner_ptr(r3_ptr4),
-      .jump     (r3_ptr8)
-  );
-
-  rgl_rx_parse_jump #(
-      .NODES(NODES),
-      .HW   (HW)
-  ) u_jump7 (
-      .outer_ptr(r3_ptr4),
-      .inner_ptr(r3_ptr3),
-      .jump     (r3_ptr7)
-  );
-
-  rgl_rx_parse_jump #(
-      .NODES(NODES),
-      .HW   (HW)
-  ) u_jump16 (
-      .outer_ptr(r3_ptr8),
-      .inner_ptr(r3_ptr8),
-      .jump     (r3_ptr16)
-  );
-
-  rgl_rx_parse_jump #(
-      .NODES(NODES),
-      .HW   (HW)
-  ) u_jump24 (
-      .outer_ptr(r3_ptr16),
-      .inner_ptr(r3_ptr8),
-      .jump     (r3_ptr24)
-  );
-
-  rgl_rx_parse_jump #(
-      .NODES(NODES),
-      .HW   (HW)
-  ) u_jump32 (
-      .outer_ptr(r3_ptr16),
-      .inner_ptr(r3_ptr16),
-      .jump     (r3_ptr32)
+  ) u_step32 (
+      .ptr8 (r3_ptr8),
+      .ptr16(r3_ptr16),
+      .ptr24(r3_ptr24),
+      .ptr32(r3_ptr32)
   );
 
   rgl_rx_parse_reach #(

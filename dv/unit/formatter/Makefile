@@ -10,12 +10,15 @@ VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j
 # Extra Verilator flags and a per-run argument, $(call VL_COV_RUN,NAME), set by the coverage target.
 VL_COV_FLAGS ?=
 VL_COV_RUN ?=
-UNPACKER_RTL = rtl/rgl_ram_1rw.v rtl/rgl_rx_parse_jump.v rtl/rgl_rx_parse_reach.v rtl/rgl_rx_parse_decode.v rtl/rgl_rx_parse_double.v \
-  rtl/rgl_rx_parse_chain.v rtl/rgl_rx_parse.v rtl/rgl_rx_beat_double.v rtl/rgl_rx_beat_decode.v \
-  rtl/rgl_rx_beat_parse.v rtl/rgl_rx_compact.v rtl/rgl_rx_beat_compact.v rtl/rgl_rx_ring_take.v \
-  rtl/rgl_rx_ring_shift.v rtl/rgl_rx_ring_merge.v \
-  rtl/rgl_rx_ring.v rtl/rgl_rx_credit.v rtl/rgl_rx_slot_scan.v rtl/rgl_rx_format.v \
-  rtl/rgl_rx_unpacker.v
+UNPACKER_RTL = rtl/rgl_ram_1rw.v rtl/rgl_rx_parse_prefix.v rtl/rgl_rx_parse_step2.v \
+  rtl/rgl_rx_parse_step4.v rtl/rgl_rx_parse_step8.v rtl/rgl_rx_parse_step16.v \
+  rtl/rgl_rx_parse_step32.v rtl/rgl_rx_parse_reach.v rtl/rgl_rx_parse_decode.v \
+  rtl/rgl_rx_parse_double.v rtl/rgl_rx_parse_chain.v rtl/rgl_rx_parse.v \
+  rtl/rgl_rx_beat_prefix.v rtl/rgl_rx_beat_step2.v rtl/rgl_rx_beat_step4.v \
+  rtl/rgl_rx_beat_step8.v rtl/rgl_rx_beat_decode.v rtl/rgl_rx_beat_parse.v \
+  rtl/rgl_rx_compact.v rtl/rgl_rx_beat_compact.v rtl/rgl_rx_ring_take.v \
+  rtl/rgl_rx_ring_shift.v rtl/rgl_rx_ring_merge.v rtl/rgl_rx_ring.v rtl/rgl_rx_credit.v \
+  rtl/rgl_rx_slot_scan.v rtl/rgl_rx_format.v rtl/rgl_rx_unpacker.v
 
 .PHONY: test test-sim test-verilator lint
 

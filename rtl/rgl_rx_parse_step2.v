@@ -1,0 +1,23 @@
+// Receive parse R2: the pointer table 2 steps on.
+
+`include "rgl_defs.vh"
+
+module rgl_rx_parse_step2 #(
+    parameter NODES = 64,  // pointer tables padded to the pointer range
+    parameter HW    = 16   // one pointer, two-hot
+) (
+    input  wire [NODES*HW-1:0] ptr1,
+    output reg  [NODES*HW-1:0] ptr2
+);
+
+  `include "rgl_rx_parse.vh"
+
+  integer p;
+
+  always @* begin
+    for (p = 0; p < NODES; p = p + 1) begin
+      ptr2[HW*p+:HW] = ptr_jump(ptr1, ptr1, p);
+    end
+  end
+
+endmodule
