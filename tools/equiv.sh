@@ -13,7 +13,8 @@
 #
 # usage: tools/equiv.sh LANES SYNTH_DIR EQUIV_DIR THREADS CELL_LIBS.. -- MACRO_LIBS.. -- MACRO_PORTS.. -- RTL..
 # EQUIV_JOBS limits the jobs to these modules (every kept module and rgl_link by default);
-# EQUIV_BUDGET is the wall-clock budget of each job in seconds.
+# EQUIV_BUDGET is the wall-clock budget of each job in seconds; EQUIV_TOP
+# names the top of a netlist that synth.tcl wrote for one unit alone.
 # Run from the repository root. Each job runs in EQUIV_DIR/MODULE with its
 # inputs in EQUIV_DIR/MODULE/in, as eqcheck refuses inputs in its working folder.
 set -u
@@ -25,7 +26,7 @@ take "$@"; macro_libs=("${list[@]}"); shift $((${#list[@]} + 1))
 take "$@"; macro_ports=("${list[@]}"); shift $((${#list[@]} + 1))
 rtl=("$@")
 budget=${EQUIV_BUDGET:-1800}
-top=rgl_link
+top=${EQUIV_TOP:-rgl_link}
 
 net=$synth/$top.v
 [ -s "$net" ] || { echo "FAIL equiv-$lanes"; echo "  no netlist $net"; exit 1; }
@@ -66,6 +67,13 @@ path_of() {
   echo "$path"
 }
 jobs=${EQUIV_JOBS:-$kept_bases $top}
+# the build's size, where the top takes it
+lanes_arg=()
+if awk -v m="$top" '$1 == "module" { name = $2; sub(/[^A-Za-z0-9_].*/, "", name); head = name == m }
+    head && /parameter +LANES[^A-Za-z0-9_]/ { found = 1 } head && /\) *\(|\);/ { head = 0 }
+    END { exit !found }' "${rtl[@]}"; then
+  lanes_arg=(-G LANES="$lanes")
+fi
 
 # cells MODULES..: the cell instances of these modules of the netlist, as
 # synthesis writes them or as the router does (after layout)
@@ -122,7 +130,7 @@ for module in $top $kept_bases; do
   fi
 
   # golden: the design with the other kept modules as boxes
-  if ! gatesyn ref --top $top -G LANES="$lanes" -D RGL_USE_MACROS --empty-blackboxes "${boxes[@]}" \
+  if ! gatesyn ref --top $top "${lanes_arg[@]}" -D RGL_USE_MACROS --empty-blackboxes "${boxes[@]}" \
     --findings "$dir/in/ref.findings" -o "$dir/in/ref.v" "${macro_ports[@]}" "${rtl[@]}" >"$dir/ref.log" 2>&1; then
     refused "$name" "no reference, $dir/ref.log"
     continue
