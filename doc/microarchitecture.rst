@@ -229,10 +229,14 @@ cycle:
   and then 8, 16 and 24 steps on, adds the reach rows of the words found,
   applies the used-word count and picks the exit carry.
 
-Each table lookup of the doubling is a module of its own
-(``rgl_rx_parse_jump``), and so are the reach rows (``rgl_rx_parse_reach``).
-Synthesis keeps them, so the netlist is proved equal to the RTL one lookup
-level at a time.
+The decode and doubling stages hold their registers and little else. The word
+decode (``rgl_rx_parse_prefix``), each lookup level of the doubling
+(``rgl_rx_parse_step2`` and ``_step4`` in R2, ``_step8``, ``_step16`` and
+``_step32`` in R3) and the reach rows (``rgl_rx_parse_reach``) are modules of
+their own, and synthesis keeps them. The netlist is then proved equal to the
+RTL one level at a time, which the stages as a whole did not allow. Two levels
+in one cycle never share a module, as an equivalence job takes every place of
+its module at once.
 
 The exit carry, its one-hot copy and the open short-packet flag are ORed over
 the words from the fields of the chain's last word. This OR lies on the carry
@@ -240,9 +244,9 @@ loop. Synthesis of the whole block once built it as a chain of some 18 gates,
 so it is written in levels of four words, and the first two levels are kept
 nets.
 
-On the small build ``rgl_rx_beat_decode`` doubles its pointers in three steps
-of ``rgl_rx_beat_double``, and each step is kept as a module for the same
-reason.
+On the small build ``rgl_rx_beat_decode`` is built the same way, from the
+word decode ``rgl_rx_beat_prefix`` and the three doubling steps
+``rgl_rx_beat_step2``, ``_step4`` and ``_step8``.
 
 Receive ring and formatter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
