@@ -71,7 +71,7 @@ jobs=${EQUIV_JOBS:-$kept_bases $top}
 lanes_arg=()
 if awk -v m="$top" '$1 == "module" { name = $2; sub(/[^A-Za-z0-9_].*/, "", name); head = name == m }
     head && /parameter +LANES[^A-Za-z0-9_]/ { found = 1 } head && /\) *\(|\);/ { head = 0 }
-    END { exit !found }' "${rtl[@]}"; then
+    END { exit !found }' $(for file in "${rtl[@]}"; do [ ! -f "$file" ] || echo "$file"; done); then
   lanes_arg=(-G LANES="$lanes")
 fi
 
