@@ -1,4 +1,4 @@
-// Pointer tables of the receive parse, included in the body of each parse stage.
+// Pointer tables of the receive parse, included in the body of each parse module.
 // A pointer travels as two one-hot groups of 8 (word bits 5:3 and 2:0), so a
 // lookup selects an entry with one AND gate and no decoder.
 
