@@ -247,7 +247,7 @@ class rgl_env;
       model.last_tx_pfx[i] = -1;
       if (!rst_drv[i]) continue;
       if (vif[i].s_tx_valid === 1'b1 && vif[i].s_tx_ready === 1'b1) begin
-        if (model.tx_state[i] != TXS_ACTIVE && !model.txp[i].open)
+        if (!model.is_active(i, n) && !model.txp[i].open)
           rgl_report::error(
               $sformatf(
               "%s: s_tx beat accepted while the link is not active", rgl_ref_model::inst(i)));
@@ -264,7 +264,10 @@ class rgl_env;
         if (last) phy.ch[i].tx_flit = model.tx_asm[i];
       end
       // framing restarts with the first beat after phy_ready rises
-      if (!phy.ready) model.tx_restart[i] = 1;
+      if (!phy.ready) begin
+        model.tx_restart[i] = 1;
+        model.pend_cancel(i, n);
+      end
       else if (vif[i].phy_tx_valid !== 1'b1 && model.tx_state[i] == TXS_ACTIVE)
         model.st_missing_slots[i] += 1.0 / (16 / model.tx_w[i]);
       // a wider flit needs its lanes awake at both ends
@@ -321,6 +324,8 @@ class rgl_env;
     if (downs != link_downs_seen) begin
       snk[0].clear_np();
       snk[1].clear_np();
+      snk[0].exit_at = model.left_active_at[0];
+      snk[1].exit_at = model.left_active_at[1];
       link_downs_seen = downs;
     end
 
@@ -411,6 +416,7 @@ class rgl_env;
     apb_write(i, addr, data, 4'hf, e);
     if (e) rgl_report::error($sformatf("%s: PSLVERR writing %h", rgl_ref_model::inst(i), addr));
     if (addr == `RGL_REG_HOLD_ROOM) model.hold_room[i] = data[8:0];
+    if (addr == `RGL_REG_CONTROL && data[0]) model.sw_retrain_at[i] = now;
   endtask
 
   task expect_reg(int i, bit [11:0] addr, bit [31:0] mask, bit [31:0] value, string what);

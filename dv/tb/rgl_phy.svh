@@ -21,6 +21,7 @@ class rgl_phy;
   longint retrain_at = -1;  // PHY's own retraining after a lane drop
   int own_trainings;
   int requested_trainings;
+  bit flush_while_down;  // the channels lose every beat while a phy_link_up is low
 
   // beat driven on phy_rx of each instance in the current cycle
   phy_vec_t rx_data[2];
@@ -86,6 +87,10 @@ class rgl_phy;
         end else if (lane_count[i][l] < wake_cycles) lane_count[i][l]++;
         else lane_ready[i][l] = 1;
       end
+    end
+    if (flush_while_down && (vif[0].phy_link_up === 1'b0 || vif[1].phy_link_up === 1'b0)) begin
+      ch[0].flush();
+      ch[1].flush();
     end
     req_seen = req;
     if (req) requested_trainings++;

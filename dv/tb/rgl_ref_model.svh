@@ -39,6 +39,23 @@ class rgl_ref_model;
   int tx_session[2];  // by sending instance
   int lost_session[2] = '{-1, -1};  // by direction: newest session with a loss
   longint left_active_at[2] = '{-1, -1};  // by instance: last leave or reset seen
+  // EXIT FROM ACTIVE, by instance. A fall of phy_link_up gives the exit
+  // cycle E exactly (the cycle after the first low cycle); for the other
+  // causes it lies between the cycle after the last non-init link payload
+  // was formed and the cycle the first init one was. Flits whose link
+  // payload was formed before E still leave as non-init flits.
+  bit exit_pend[2];  // exit seen, first init flit not yet on phy_tx
+  longint exit_at[2] = '{-1, -1};  // E, or its latest bound
+  longint last_formed[2] = '{-1, -1};  // link payload of the last non-init flit
+  longint exit_lo[2][$];  // every exit: bounds of E and whether exact
+  longint exit_hi[2][$];
+  longint sw_retrain_at[2] = '{-1000, -1000};  // last software retrain request
+  // L0p CHANGE PENDING AT THE TRANSMITTER, by instance: from the cycle the
+  // first announcement's link payload is formed up to the first beat of
+  // the switch flit, or up to a fall of phy_ready
+  longint pend_from[2][$];
+  longint pend_to[2][$];
+  localparam longint NEVER = 64'h7fff_ffff_ffff;
   // A fall of phy_link_up takes the receiver down at once. Flits of the
   // direction arriving after it are discarded, and those delivered in the
   // last LINK_CUT_MARGIN cycles before it may or may not have been counted.
@@ -109,11 +126,7 @@ class rgl_ref_model;
 
   // TRANSMIT FRAMING AND L0P, by instance: width in force on phy_tx, next
   // beat, flit index since framing restart, the flit being assembled, and
-  // the announcement and echo that decide the next switch. An echo that
-  // takes effect ECHO_MARGIN cycles before the first share cycle of the
-  // announced flit must switch it; nearer the index either outcome is
-  // accepted and the lanes tell which.
-  localparam int ECHO_MARGIN = 8;
+  // the announcement and echo that decide the next switch
   int tx_w[2] = '{TB_LANES, TB_LANES};
   int tx_b[2];
   int tx_idx[2];
@@ -194,6 +207,7 @@ class rgl_ref_model;
   int st_after_recovery[2];
   int st_link_downs[2];
   int st_aborts[2];
+  int st_held_delivered[2];  // packets ending in the beat held across an exit
   int st_win_arrivals[2];
   int st_win_checked[2];
   longint st_win_words[2];
@@ -264,8 +278,10 @@ class rgl_ref_model;
   function void instance_reset(int i);
     tx_session[i]++;
     left_active_at[i] = rgl_report::now;
+    exit_pend[i] = 0;
     clear_queue(i);
     framing_restart(i, "reset");
+    pend_cancel(i, rgl_report::now);
     echo_v[i] = 0;
     txp[i].reset();
     tx_state[i] = TXS_RESET;
@@ -280,25 +296,45 @@ class rgl_ref_model;
     end
   endfunction
 
-  // the transmitter of direction d left the active state
-  function void link_down(int d);
+  // instance d leaves active in cycle e (exact) or between lo and e
+  function void begin_exit(int d, longint lo, longint e, string why);
     st_link_downs[d]++;
     tx_session[d]++;
-    left_active_at[d] = rgl_report::now;
-    clear_queue(d);
-    tx_state[d] = TXS_INIT;
+    left_active_at[d] = e;
+    exit_pend[d] = 1;
+    exit_at[d] = e;
+    exit_lo[d].push_back(lo);
+    exit_hi[d].push_back(e);
     for (int k = 0; k < 2; k++) mark_droppable(k);
-    rgl_report::info($sformatf("%s left the active state (init flits on phy_tx)", inst(d)));
+    if (lo == e)
+      rgl_report::info($sformatf("%s leaves the active state in cycle %0d (%s)", inst(d), e, why));
+    else
+      rgl_report::info($sformatf(
+                       "%s left the active state between cycles %0d and %0d (%s)", inst(d), lo, e, why));
   endfunction
 
-  // phy_link_up of instance i fell in cycle cyc, while it may be active
+  // the first init flit after an exit: the words of the old session go
+  function void end_exit(int d);
+    exit_pend[d] = 0;
+    clear_queue(d);
+    tx_state[d] = TXS_INIT;
+  endfunction
+
+  // active in cycle c, as far as the model can tell
+  function bit is_active(int i, longint c);
+    if (tx_state[i] != TXS_ACTIVE) return 0;
+    return !exit_pend[i] || c < exit_at[i];
+  endfunction
+
+  // phy_link_up of instance i was first low in cycle cyc, while it may be
+  // active: it leaves active in cyc + 1
   function void phy_link_lost(int i, longint cyc);
     int d, n;
     d = 1 - i;
-    if (tx_state[i] != TXS_ACTIVE || rx_cut[d]) return;
+    if (tx_state[i] != TXS_ACTIVE || exit_pend[i]) return;
+    begin_exit(i, cyc + 1, cyc + 1, "phy_link_up fell");
+    if (rx_cut[d]) return;
     rx_cut[d] = 1;
-    // the end leaves active now, before its first init flit shows
-    for (int k = 0; k < 2; k++) mark_droppable(k);
     n = 0;
     foreach (rx_recent[d][k]) if (rx_recent[d][k] >= cyc - LINK_CUT_MARGIN) n++;
     st_rx_payload[d] -= n;
@@ -312,8 +348,23 @@ class rgl_ref_model;
                      ));
   endfunction
 
+  // L0p change pending at the transmitter of i in cycle c
+  function bit pending_at(int i, longint c);
+    for (int k = 0; k < pend_from[i].size(); k++)
+    if (pend_from[i][k] <= c && c <= pend_to[i][k]) return 1;
+    return 0;
+  endfunction
+
+  // phy_ready of instance i low in cycle c: a pending change is cancelled
+  function void pend_cancel(int i, longint c);
+    int k;
+    k = pend_to[i].size() - 1;
+    if (k >= 0 && pend_to[i][k] == NEVER) pend_to[i][k] = c - 1;
+  endfunction
+
   function void enter_active(int d, longint cyc);
     tx_state[d] = TXS_ACTIVE;
+    exit_pend[d] = 0;
     for (int k = 0; k < 8; k++) begin
       cr_used[d][k] = 0;
       cr_eff[d][k].delete();
@@ -354,14 +405,15 @@ class rgl_ref_model;
     foreach (txp[d].started_q[k]) begin
       rgl_packet p;
       p = txp[d].started_q[k];
-      p.droppable = recovering[d] || tx_state[d] != TXS_ACTIVE;
+      p.droppable = recovering[d] || !is_active(d, cyc);
       p.prev_id = last_tx_id[d];
-      p.epoch = tx_session[d];
+      // a packet started while not active belongs to no session
+      p.epoch = is_active(d, cyc) ? tx_session[d] : -1;
       last_tx_id[d] = p.id;
       exp_q[d].push_back(p);
       st_accepted_pkts[d]++;
     end
-    if (tx_state[d] != TXS_ACTIVE) return;
+    if (!is_active(d, cyc)) return;
     foreach (txp[d].it_word[k]) begin
       q_w[d].push_back(txp[d].it_word[k]);
       q_pfx[d].push_back(txp[d].it_pfx[k]);
@@ -426,36 +478,32 @@ class rgl_ref_model;
     tx_restart[i] = 0;
   endfunction
 
-  // width of the flit that starts with beat p in cycle cyc
+  // Width of the flit that starts with beat p in cycle cyc. The switch is
+  // made if the echo took effect while the block was active, no later than
+  // two cycles before the flit's first share cycle, and no exit from active
+  // came before that share cycle.
   function void switch_point(int i, const ref phy_vec_t p, input longint cyc);
-    int nw, lo, hi;
-    bit match, early, late, quiet, use_new;
+    int nw;
+    longint share;
+    bit match, in_time, exited;
     string how;
     if (!ann_v[i] || ann_idx[i] != tx_idx[i]) return;
     ann_v[i] = 0;
     nw = tb_lanes_of(ann_code[i]);
+    share = cyc - TB_SHARE_LAG;
     match = echo_v[i] && echo_idx[i] == ann_idx[i] && echo_ep[i] == ann_ep[i];
-    early = match && echo_eff[i] <= cyc - TB_SHARE_LAG - ECHO_MARGIN;
-    late = !match || echo_eff[i] > cyc + 2;
-    // near the deadline: the lanes between the two widths tell
-    lo = nw < tx_w[i] ? nw : tx_w[i];
-    hi = nw < tx_w[i] ? tx_w[i] : nw;
-    quiet = 1;
-    for (int l = lo; l < hi; l++) if (p[128*l+:128] != 0) quiet = 0;
-    if (early) begin
-      use_new = 1;
-      how = "echo received in time";
-    end else if (late) begin
-      use_new = 0;
-      how = match ? "echo received too late" : "no echo received";
-    end else begin
-      use_new = (nw < tx_w[i]) ? quiet : !quiet;
-      how = "echo received near the index, width read from the lanes";
-    end
-    if (use_new && nw != tx_w[i]) begin
+    in_time = match && echo_eff[i] <= share - 2;
+    exited = exit_pend[i] && exit_at[i] < share;
+    if (exited) how = $sformatf("the block left active in cycle %0d", exit_at[i]);
+    else if (in_time) how = "echo in effect in time";
+    else if (match) how = $sformatf("echo in effect in cycle %0d, after %0d", echo_eff[i], share - 2);
+    else how = "no echo in effect";
+    if (in_time && !exited && nw != tx_w[i]) begin
       st_switches[i]++;
       sw_cycle[i].push_back(cyc);
       sw_lanes[i].push_back(nw);
+      if (pend_to[i].size() != 0 && pend_to[i][pend_to[i].size()-1] == NEVER)
+        pend_to[i][pend_to[i].size()-1] = cyc;
       rgl_report::info($sformatf(
                        "phy_tx of %s: flit index %0d starts at x%0d in cycle %0d (was x%0d, %s)",
                        inst(
@@ -555,6 +603,11 @@ class rgl_ref_model;
                         m[`RGL_L0P_INDEX],
                         want
                         ));
+    // the change is pending from the first announcement's link payload on
+    if (pend_to[i].size() == 0 || pend_to[i][pend_to[i].size()-1] != NEVER) begin
+      pend_from[i].push_back((w == 1 ? cyc - 1 : cyc) - TB_SHARE_LAG + 2);
+      pend_to[i].push_back(NEVER);
+    end
     ann_v[i] = 1;
     ann_idx[i] = m[`RGL_L0P_INDEX];
     ann_code[i] = m[`RGL_L0P_WIDTH];
@@ -575,9 +628,12 @@ class rgl_ref_model;
     int exp_n, n, bad_words, sh;
     int pos[$];
     bit used[TB_PAY_WORDS];
-    longint t1;
+    longint t1, formed;
     string who;
     lp = rgl_flit_codec::lp(f);
+    // the link payload is formed two cycles after the share cycle of the
+    // beat carrying byte 236 (beat 14 at x1, else the last)
+    formed = (w == 1 ? cyc - 1 : cyc) - TB_SHARE_LAG + 2;
     last_tx_new[d] = 0;
     last_tx_mid[d] = 0;
     last_tx_pfx[d] = -1;
@@ -607,7 +663,17 @@ class rgl_ref_model;
         rgl_report::error($sformatf(
                           "%s: init flit carries message %h, not an init message", who, lp.msg));
       // the payload region of an init flit is not specified
-      if (tx_state[d] == TXS_ACTIVE) link_down(d);
+      if (tx_state[d] == TXS_ACTIVE) begin
+        if (!exit_pend[d]) begin_exit(d, last_formed[d] + 1, formed, "init flit on phy_tx");
+        else if (formed < exit_at[d])
+          rgl_report::error($sformatf(
+                            "%s: init flit whose link payload was formed in cycle %0d, before the exit from active in cycle %0d",
+                            who,
+                            formed,
+                            exit_at[d]
+                            ));
+        end_exit(d);
+      end
       tx_state[d]  = TXS_INIT;
       seen_init[d] = 1;
       return;
@@ -616,7 +682,17 @@ class rgl_ref_model;
       rgl_report::error($sformatf("%s: reserved used-word count %0d", who, lp.count));
       return;
     end
+    if (tx_state[d] == TXS_ACTIVE && exit_pend[d] && formed >= exit_at[d])
+      rgl_report::error($sformatf(
+                        "%s: non-init flit (count %0d, sequence %0d) whose link payload was formed in cycle %0d, at or after the exit from active in cycle %0d",
+                        who,
+                        lp.count,
+                        lp.seq,
+                        formed,
+                        exit_at[d]
+                        ));
     if (tx_state[d] != TXS_ACTIVE) enter_active(d, cyc);
+    last_formed[d] = formed;
     tx_l0p(d, lp, cyc, w);
     if (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK) begin
       st_tx_naks[d]++;
@@ -1030,8 +1106,8 @@ class rgl_ref_model;
       l0p_rcvd[r].push_back(lp.msg);
       l0p_rcvd_cycle[r].push_back(cyc + 4);
       if (lp.msg[`RGL_L0P_OP] == `RGL_L0P_OP_WAKE) wake_rcvd_at[r] = cyc + 4;
-      // echoes are acted on in every link state
-      if (lp.msg[`RGL_L0P_OP] == `RGL_L0P_OP_ECHO) begin
+      // L0p messages are acted on only while active
+      if (lp.msg[`RGL_L0P_OP] == `RGL_L0P_OP_ECHO && is_active(r, cyc + 4)) begin
         echo_v[r]   = 1;
         echo_idx[r] = lp.msg[`RGL_L0P_INDEX];
         echo_ep[r]  = lp.msg[`RGL_L0P_EPOCH];
@@ -1145,7 +1221,7 @@ class rgl_ref_model;
         st_aborts[d]++;
         void'(exp_q[d].pop_front());
         st_dropped[d]++;
-        lost_session[d] = e.epoch;
+        if (e.epoch > lost_session[d]) lost_session[d] = e.epoch;
         if (!e.droppable)
           rgl_report::error($sformatf("%s: abort of %s, which must be delivered", who, e.describe()
                             ));
@@ -1159,13 +1235,18 @@ class rgl_ref_model;
                             who,
                             e.describe()
                             ));
-        if (e.t0 < left_active_at[1-d])
+        // the beat held on m_rx in the exit cycle is the one exception
+        if (e.t0 < left_active_at[1-d] && cyc >= left_active_at[1-d] &&
+            !held_at_exit(rp, left_active_at[1-d]))
           rgl_report::error($sformatf(
-                            "%s: %s was delivered after the receiver left the active state in cycle %0d",
+                            "%s: %s was delivered in cycle %0d, its last beat first on m_rx in cycle %0d, after the receiver left the active state in cycle %0d",
                             who,
                             e.describe(),
+                            cyc,
+                            rp.word_appear.size() ? rp.word_appear[rp.word_appear.size()-1] : -1,
                             left_active_at[1-d]
                             ));
+        if (e.t0 < left_active_at[1-d] && cyc >= left_active_at[1-d]) st_held_delivered[d]++;
         st_delivered[d]++;
         if (!e.droppable) st_after_recovery[d]++;
         rx_latency(d, e, rp, cyc);
@@ -1189,11 +1270,17 @@ class rgl_ref_model;
       end
       void'(exp_q[d].pop_front());
       st_dropped[d]++;
-      lost_session[d] = e.epoch;
+      if (e.epoch > lost_session[d]) lost_session[d] = e.epoch;
     end
     if (!rp.aborted)
       rgl_report::error(
           $sformatf("%s: packet (class %0d, %0d words) that was never sent", who, rp.cls, rp.len));
+  endfunction
+
+  // the packet ends in the beat that was on m_rx in the exit cycle e
+  function bit held_at_exit(rgl_packet rp, longint e);
+    if (rp.word_appear.size() == 0) return 0;
+    return rp.word_appear[rp.word_appear.size()-1] <= e;
   endfunction
 
   function bit same(rgl_packet e, rgl_packet rp);

@@ -4,10 +4,14 @@
 // and flit index restart with the first valid beat after phy_ready rises, at
 // full width, and the width changes at the flit index of an announcement
 // that the receiver took while active. A receiver that lost beats is thus
-// out of step here exactly as in the block. From the flits so framed the
-// watch predicts every bad-flit retrain request (phy_retrain in R5 of the
-// flit that brings the run of bad flits to BAD_LIMIT) and logs, for every
-// receive switch, R1 of the last flit at the old width.
+// out of step here exactly as in the block. The width changes at the switch
+// flit of an announcement taken while active, found by counting frames (B
+// valid beats at the receive width, good or bad) from the carrier: it is the
+// (256/B)th frame after it. From the flits so framed the watch predicts
+// every bad-flit retrain request (phy_retrain in R5 of the flit that brings
+// the run of bad flits to BAD_LIMIT), logs for every receive switch R1 of
+// the last frame at the old width, and keeps the cycles in which the
+// receiver was armed.
 class rgl_rx_watch;
   localparam int HIST = 8192;
 
@@ -41,13 +45,18 @@ class rgl_rx_watch;
   flit_t asm_f[2];
   bit asm_sent[2];  // every beat so far as the partner sent it, in the partner's framing
   bit arm_v[2];
-  int arm_idx[2];
+  int fc[2];  // frames since framing restarted
+  int arm_at[2];  // frame count of the switch flit
+  longint arm_from[2];  // R4 + 1 of the carrier
+  longint arm_until[2];  // R1 of the last frame before the switch flit
+  bit armed_hist[2][HIST];
   int arm_code[2];
   bit arm_ep[2];
   bit done_v[2];
   bit done_ep[2];
   longint ann_eff[2][$];  // announcements received, by the cycle they take effect
   bit [21:0] ann_msg[2][$];
+  int ann_at[2][$];  // frame count of their switch flit
   int out_of_step[2];  // flits framed differently from the sender's framing
 
   // receive switches: R1 of the last flit at the old width, old and new lanes
@@ -100,7 +109,10 @@ class rgl_rx_watch;
         run_unsure[i] = 0;
         framing_known[i] = 0;
         restart[i] = 1;
+        arm_v[i] = 0;
+        arm_until[i] = -1;
       end
+      armed_hist[i][n%HIST] = 0;
       return;
     end
     in_reset[i] = 0;
@@ -119,6 +131,11 @@ class rgl_rx_watch;
       run_unsure[i] = 0;
       framing_known[i] = 1;
       restart[i] = 1;
+      arm_v[i] = 0;
+      arm_until[i] = -1;
+      ann_eff[i].delete();
+      ann_msg[i].delete();
+      ann_at[i].delete();
     end
     while (pred[i].size() != 0 && pred[i][0] <= n) begin
       if (pred[i][0] == n && !retrain) begin
@@ -134,7 +151,16 @@ class rgl_rx_watch;
       end
       void'(pred[i].pop_front());
     end
+    // announcements take effect in R4 while the receiver is active
+    take_announcements(i, n, active);
     if (ready && rx_valid) rx_beat(i, n, rx_data, sent_w, sent_b, delay, active);
+    armed_hist[i][n%HIST] = (arm_v[i] || arm_until[i] >= n) && arm_from[i] <= n;
+  endfunction
+
+  // the receiver of instance i was armed in cycle c
+  function bit armed_at(int i, longint c);
+    if (c < 0 || c > seen_upto || c <= seen_upto - HIST) return 0;
+    return armed_hist[i][c%HIST];
   endfunction
 
   function void rx_beat(int i, longint n, const ref phy_vec_t p, input int sent_w, input int sent_b,
@@ -146,10 +172,13 @@ class rgl_rx_watch;
       w[i] = TB_LANES;
       nb[i] = 0;
       idx[i] = 0;
+      fc[i] = 0;
       arm_v[i] = 0;
+      arm_until[i] = -1;
       done_v[i] = 0;
       ann_eff[i].delete();
       ann_msg[i].delete();
+      ann_at[i].delete();
     end
     s = n - delay;
     same = s >= 0 && tx_cyc[1-i][s%256] == s && tx_beat[1-i][s%256] == p && sent_w == w[i] &&
@@ -211,18 +240,19 @@ class rgl_rx_watch;
       good[i]++;
       run[i] = 0;
       run_unsure[i] = 0;
-      // an announcement takes effect in R4, so one that arrives just
-      // before the armed index does not move it
-      if (active && lp.count <= TB_PAY_WORDS && lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL &&
+      // the carrier's switch flit is 256/B frames on, B from the width now
+      if (lp.count <= TB_PAY_WORDS && lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL &&
           lp.msg[`RGL_MSG_SUB] == `RGL_SUB_L0P && lp.msg[`RGL_L0P_OP] == `RGL_L0P_OP_ANNOUNCE) begin
         ann_eff[i].push_back(n + 4);
         ann_msg[i].push_back(lp.msg);
+        ann_at[i].push_back(fc[i] + 16 * w[i]);
       end
     end
     idx[i] = (idx[i] + 1) % TB_FIDX_MOD;
-    take_announcements(i, n);
-    if (arm_v[i] && idx[i] == arm_idx[i]) begin
+    fc[i]++;
+    if (arm_v[i] && fc[i] == arm_at[i]) begin
       arm_v[i]   = 0;
+      arm_until[i] = n + 1;
       done_v[i]  = 1;
       done_ep[i] = arm_ep[i];
       if ((TB_LANES >> arm_code[i]) != w[i]) begin
@@ -243,27 +273,34 @@ class rgl_rx_watch;
     end
   endfunction
 
-  // announcements in effect by cycle n, unless their epoch is that of the
-  // last change carried out
-  function void take_announcements(int i, longint n);
+  // announcements in effect in cycle n, unless the receiver is not active
+  // or their epoch is that of the last change carried out
+  function void take_announcements(int i, longint n, bit active);
     bit [21:0] m;
+    int at;
     while (ann_eff[i].size() != 0 && ann_eff[i][0] <= n) begin
-      m = ann_msg[i][0];
+      m  = ann_msg[i][0];
+      at = ann_at[i][0];
       void'(ann_eff[i].pop_front());
       void'(ann_msg[i].pop_front());
+      void'(ann_at[i].pop_front());
+      if (!active) continue;
       if (done_v[i] && done_ep[i] == m[`RGL_L0P_EPOCH]) continue;
       rgl_report::debug($sformatf(
-                        "receive watch %s: announcement of index %0d, x%0d, epoch %0d armed at flit index %0d",
+                        "receive watch %s: announcement of index %0d, x%0d, epoch %0d armed in cycle %0d for frame %0d (now %0d)",
                         rgl_ref_model::inst(
                             i
                         ),
                         m[`RGL_L0P_INDEX],
                         TB_LANES >> m[`RGL_L0P_WIDTH],
                         m[`RGL_L0P_EPOCH],
-                        idx[i]
+                        n,
+                        at,
+                        fc[i]
                         ));
-      arm_v[i] = 1;
-      arm_idx[i] = m[`RGL_L0P_INDEX];
+      if (!arm_v[i]) arm_from[i] = n + 1;
+      arm_v[i]  = 1;
+      arm_at[i] = at;
       arm_code[i] = m[`RGL_L0P_WIDTH];
       arm_ep[i] = m[`RGL_L0P_EPOCH];
     end

@@ -17,6 +17,7 @@ class rgl_sink;
   longint last_np_due;
   int np_pulses;
   int beats;
+  longint takes[$];  // cycles of the last beats taken
   longint words;
   rgl_packet got_q[$];  // completed packets of the last sample
 
@@ -27,6 +28,9 @@ class rgl_sink;
   int np_same_cycle_pct = 25;
   int np_budget = -1;  // pulses still allowed, -1 without limit
   rgl_txn_client client;  // set: requests are stored and released by the client
+  // The block's last exit from active. No release is owed for a request
+  // in the beat held on m_rx in that cycle, so none is given.
+  longint exit_at = -1;
 
   function new(string name, virtual rgl_port_if vif, int dir);
     this.name = name;
@@ -122,6 +126,8 @@ class rgl_sink;
     end
     held_valid = 0;
     beats++;
+    takes.push_back(cyc);
+    if (takes.size() > 64) void'(takes.pop_front());
     parser.parse(b, cyc, held_since);
     foreach (parser.done_q[k]) begin
       got_q.push_back(parser.done_q[k]);
@@ -130,6 +136,11 @@ class rgl_sink;
         if (parser.done_q[k].aborted) continue;
         if (parser.done_q[k].cls == `RGL_CLASS_NP) client.request_taken(parser.done_q[k], cyc);
         else if (parser.done_q[k].cls == `RGL_CLASS_CPL) client.completion_taken();
+        continue;
+      end
+      if (held_at_exit(parser.done_q[k], cyc)) begin
+        if (!parser.done_q[k].aborted && parser.done_q[k].cls == `RGL_CLASS_NP && np_early > 0)
+          np_early--;
         continue;
       end
       if (!parser.done_q[k].aborted && parser.done_q[k].cls == `RGL_CLASS_NP && np_early > 0)
@@ -142,6 +153,19 @@ class rgl_sink;
     end
   endfunction
 
+  // a packet taken in cycle cyc ends in the beat held across the exit
+  function bit held_at_exit(rgl_packet p, longint cyc);
+    int n;
+    n = p.word_appear.size();
+    return exit_at >= 0 && cyc >= exit_at && n != 0 && p.word_appear[n-1] <= exit_at;
+  endfunction
+
+  // last beat taken before cycle c, -1 if not in the history
+  function longint taken_before(longint c);
+    for (int k = takes.size() - 1; k >= 0; k--) if (takes[k] < c) return takes[k];
+    return -1;
+  endfunction
+
   // drive cycle cyc
   function void drive(longint cyc, output bit ready);
     if (client != null) begin
@@ -150,7 +174,9 @@ class rgl_sink;
     end
     ready = always_ready ? 1'b1 : ($urandom_range(99) < ready_pct);
     vif.m_rx_ready = ready;
-    if (np_budget != 0 && vif.rst_n === 1'b1 && ready && vif.m_rx_valid === 1'b1 && (np_due.size() == 0 || np_due[0] > cyc) &&
+    if (np_budget != 0 && vif.rst_n === 1'b1 && ready && vif.m_rx_valid === 1'b1 &&
+        !(held_valid && exit_at >= 0 && held_since <= exit_at) &&
+        (np_due.size() == 0 || np_due[0] > cyc) &&
         $urandom_range(
             99
         ) < np_same_cycle_pct && np_ends_in_beat() != 0) begin

@@ -25,10 +25,83 @@ task bl_monitor();
       bl_watch.observe(i, now, vif[i].rst_n === 1'b1, vif[i].phy_ready === 1'b1,
                        vif[i].phy_rx_valid === 1'b1, rxd, vif[i].phy_retrain === 1'b1,
                        vif[i].phy_tx_valid === 1'b1, txd, vif[i].phy_lane_idle, phy.rx_w[i],
-                       phy.rx_b[i], phy.ch[1-i].delay, model.tx_state[i] == TXS_ACTIVE);
+                       phy.rx_b[i], phy.ch[1-i].delay, model.is_active(i, now));
     end
+    ex_judge();
   end
 endtask
+
+// LINK EXIT DURING AN L0P CHANGE
+// An exit from active in cycle E with the transmitter's switch pending or
+// the receiver armed pulses phy_retrain in E + 1, and one with neither asks
+// for nothing then. Where the model knows E only within bounds (an exit on
+// a received init flit or the init time-out), the rule is checked when it
+// gives the same answer over the whole range, against the pulses of the
+// matching range. A pulse that a predicted bad-flit retrain or a software
+// request explains is not charged to the exit.
+int ex_judged[2];
+int ex_retrains_seen;  // exits that pulsed phy_retrain as required
+int ex_quiet_seen;  // exits that asked for nothing, as required
+
+function void ex_judge();
+  longint lo, hi;
+  int want, quiet, n;
+  bit other;
+  for (int i = 0; i < 2; i++)
+  while (ex_judged[i] < model.exit_lo[i].size() &&
+         now >= model.exit_hi[i][ex_judged[i]] + 12) begin
+    lo = model.exit_lo[i][ex_judged[i]];
+    hi = model.exit_hi[i][ex_judged[i]];
+    ex_judged[i]++;
+    want  = 0;
+    quiet = 0;
+    for (longint e = lo; e <= hi; e++)
+    if (model.pending_at(i, e) || bl_watch.armed_at(i, e)) want++;
+    else quiet++;
+    n = bl_pulses(i, lo + 1, hi + 1);
+    other = bl_watch.predicted(i, lo - 2, hi + 8, 0) != 0 ||
+        (model.sw_retrain_at[i] >= lo - 60 && model.sw_retrain_at[i] <= hi + 1);
+    if (quiet == 0 && n == 0)
+      rgl_report::error($sformatf(
+                        "%s left active in cycle %0d%s with %s, but phy_retrain did not pulse in the cycle after",
+                        rgl_ref_model::inst(
+                            i
+                        ),
+                        hi,
+                        lo == hi ? "" : $sformatf(" (from %0d)", lo),
+                        model.pending_at(
+                            i, hi
+                        ) ? "its transmit switch pending" : "its receiver armed"
+                        ));
+    else if (want == 0 && n != 0 && !other)
+      rgl_report::error($sformatf(
+                        "%s left active in cycle %0d%s with no transmit switch pending and its receiver not armed, yet phy_retrain pulsed in the cycle after",
+                        rgl_ref_model::inst(
+                            i
+                        ),
+                        hi,
+                        lo == hi ? "" : $sformatf(" (from %0d)", lo)
+                        ));
+    else if (quiet == 0) ex_retrains_seen++;
+    else if (want == 0) ex_quiet_seen++;
+    if (want != 0)
+      rgl_report::info($sformatf(
+                       "%s left active in cycle %0d%s during an L0p change (switch pending %0d, armed %0d): %0d phy_retrain pulses in the cycle after",
+                       rgl_ref_model::inst(
+                           i
+                       ),
+                       hi,
+                       lo == hi ? "" : $sformatf(" (from %0d)", lo),
+                       model.pending_at(
+                           i, hi
+                       ),
+                       bl_watch.armed_at(
+                           i, hi
+                       ),
+                       n
+                       ));
+  end
+endfunction
 
 task bl_set_limit(int i, int v);
   bit e;

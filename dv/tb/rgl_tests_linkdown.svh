@@ -19,9 +19,11 @@ function string ld_who(int which);
 endfunction
 
 // phy_link_up low for k cycles at A (0), B (1) or both (2); with flush the
-// channel loses every beat while it is low
+// channel loses every beat while it is low. Called at a rising edge, so the
+// fall is driven from the next cycle and lasts exactly k cycles.
 task ld_drop(int which, int k, bit flush);
   for (int i = 0; i < 2; i++) if (which == i || which == 2) phy.set_link_up(i, 0);
+  phy.flush_while_down = flush;
   ld_events++;
   rgl_report::info($sformatf(
                    "phy_link_up of %s falls for %0d cycles%s",
@@ -31,16 +33,11 @@ task ld_drop(int which, int k, bit flush);
                    k,
                    flush ? ", channel emptied meanwhile" : ""
                    ));
-  for (int n = 0; n < k; n++) begin
-    @(negedge vif[0].clk);
-    if (flush) begin
-      phy.ch[0].flush();
-      phy.ch[1].flush();
-    end
-  end
+  wait_cycles(k);
   phy.set_link_up(0, 1);
   phy.set_link_up(1, 1);
   wait_cycles(1);
+  phy.flush_while_down = 0;
 endtask
 
 // a random fall: end, length and channel loss drawn from the seed
@@ -125,6 +122,9 @@ task ld_end(int extra);
       "RESULT link down: %0d falls of phy_link_up, %0d software retrains; A to B delivered %0d dropped %0d aborts %0d; B to A delivered %0d dropped %0d aborts %0d",
       ld_events, ld_retrains, model.st_delivered[0], model.st_dropped[0], model.st_aborts[0],
       model.st_delivered[1], model.st_dropped[1], model.st_aborts[1]);
+  $display(
+      "RESULT link exits: %0d with a transmit switch pending or the receiver armed, each with phy_retrain in the cycle after, %0d with neither and no request; %0d and %0d packets delivered from the beat held on m_rx across an exit",
+      ex_retrains_seen, ex_quiet_seen, model.st_held_delivered[0], model.st_held_delivered[1]);
 endtask
 
 task ld_start(int seed_base, int delay);
@@ -390,18 +390,17 @@ endtask
 
 // RECEIVE RING DRAINED AS A FLIT ARRIVES
 // Each round builds a backlog in both receive rings: the clients hold
-// m_rx_ready low while 16 cycles of packets of 10 words go out, and
-// the sources stop. From round cycle 0 the backlog is complete. The sources
-// start again in round cycle RESTART, so that the first new flit arrives
-// (R0) about 5 cycles plus the channel delay later (Tx latency), and each
-// client releases m_rx_ready so that its ring empties near R0. How the
-// backlog is cut into beats is the block's choice (interface
-// specification, receive handshake), so the time the ring takes to empty
-// after the release is measured at m_rx in a first round, and the release
-// is then swept over 21 cycles around R0 less that time. The last backlog
-// word thus leaves in R0 - 1, R0 and R0 + 1 of the first new flit, and each
-// of the three must be seen in each direction. Every flit's latency rule
-// and every packet are checked throughout.
+// m_rx_ready low while 16 cycles of packets of 10 words go out, and the
+// sources stop. The sources start again RESTART cycles later, and each
+// client releases m_rx_ready so that its ring empties near R0 of the first
+// new flit. How the backlog is cut into beats is the block's choice
+// (interface specification, receive handshake), and R0 of the first new
+// flit moves with the slot phase, so each round measures R0 and the last
+// backlog beat taken before R6, and the next round sets its release from
+// them: the release moves by the distance between the offset aimed at and
+// the offset seen. The aims are R0 - 1, R0 and R0 + 1 in turn, until each
+// has been seen in each direction. Every flit's latency rule and every
+// packet are checked throughout.
 task rd_backlog(int delay);
   for (int i = 0; i < 2; i++) begin
     snk[i].always_ready = 0;
@@ -416,10 +415,27 @@ task rd_backlog(int delay);
   wait_cycles(delay + TB_TX_LATENCY + 2 * tb_beats_of(0) + 8);
 endtask
 
+function string rd_rel(int x);
+  return x == 0 ? "R0" : $sformatf("R0 %s %0d", x < 0 ? "-" : "+", x < 0 ? -x : x);
+endfunction
+
+// first in-order payload flit of direction d to arrive after cycle t
+function longint rd_first_arrival(int d, longint t);
+  longint r;
+  r = -1;
+  foreach (model.rx_recent[d][k]) if (model.rx_recent[d][k] > t && (r < 0 || model.rx_recent[d][k] < r)) r = model.rx_recent[d][k];
+  return r;
+endfunction
+
 task test_ring_drain_arrival();
-  int delay, restart, drain_time[2], beats[2];
-  longint t0, r0, release_at[2], last_beat[2], words[2];
+  int delay, restart, rounds, max_rounds, beats_per_flit, aim[2], rel[2], lag_lo[2];
+  int drain_time[2], seen_at[2][3];
+  longint t0, release_at[2], words[2], r0[2], r0_last[2], pred;
+  rgl_packet last_pkt[2];
+  bit done;
   delay = ld_plusarg_int("delay", 20);
+  max_rounds = ld_plusarg_int("rounds", 40);
+  beats_per_flit = tb_beats_of(0);
   bring_up(delay);
   // one body length, so that every round leaves the same backlog
   set_traffic(0, 0, 10, 10, 100, -1);
@@ -432,19 +448,10 @@ task test_ring_drain_arrival();
   t0 = now;
   for (int i = 0; i < 2; i++) begin
     snk[i].always_ready = 1;
-    beats[i] = snk[i].beats;
     words[i] = snk[i].words;
-    last_beat[i] = t0;
   end
-  while (now < t0 + 400) begin
-    wait_cycles(1);
-    for (int i = 0; i < 2; i++)
-    if (snk[i].beats != beats[i]) begin
-      beats[i] = snk[i].beats;
-      last_beat[i] = now;
-    end
-  end
-  for (int i = 0; i < 2; i++) drain_time[i] = int'(last_beat[i] - t0);
+  wait_cycles(400);
+  for (int i = 0; i < 2; i++) drain_time[i] = int'(snk[i].taken_before(now) - t0);
   $display("RESULT ring drain: a backlog of %0d and %0d body words left m_rx in %0d and %0d cycles",
            snk[1].words - words[1], snk[0].words - words[0], drain_time[1], drain_time[0]);
   restart = (drain_time[0] > drain_time[1] ? drain_time[0] : drain_time[1]) + 20;
@@ -454,24 +461,85 @@ task test_ring_drain_arrival();
                    drain_time[1]
                    ));
 
-  for (int x = -10; x <= 10; x++) begin
+  // Sink i takes direction 1 - i. The first guess of R0 is the Tx latency
+  // and the channel; later rounds put R0 on the flit grid that the last
+  // round showed, no earlier than the shortest lag seen.
+  for (int i = 0; i < 2; i++) begin
+    lag_lo[i] = TB_TX_LATENCY + 1 + delay + beats_per_flit - 1;
+    r0_last[i] = -1;
+    aim[i] = -1;
+    for (int x = 0; x < 3; x++) seen_at[i][x] = 0;
+  end
+  rounds = 0;
+  done = 0;
+  while (!done && rounds < max_rounds) begin
+    rounds++;
     rd_backlog(delay);
     t0 = now;
-    r0 = t0 + restart + TB_TX_LATENCY + 1 + delay + tb_beats_of(0) - 1;
-    for (int i = 0; i < 2; i++) release_at[i] = r0 - drain_time[i] + x;
-    while (now < t0 + restart || !snk[0].always_ready || !snk[1].always_ready) begin
-      for (int i = 0; i < 2; i++) if (now >= release_at[i]) snk[i].always_ready = 1;
+    for (int i = 0; i < 2; i++) begin
+      pred = t0 + restart + lag_lo[i];
+      if (r0_last[i] >= 0)
+        pred += ((r0_last[i] - pred) % beats_per_flit + beats_per_flit) % beats_per_flit;
+      rel[i] = int'(pred - t0) - drain_time[i] + aim[i];
+      release_at[i] = t0 + rel[i];
+      r0[i] = -1;
+      last_pkt[i] = model.exp_q[1-i].size() ? model.exp_q[1-i][model.exp_q[1-i].size()-1] : null;
+      if (last_pkt[i] == null) finish("ring drain: no backlog in the receive ring");
+    end
+    while (now < t0 + restart || !snk[0].always_ready || !snk[1].always_ready ||
+           r0[0] < 0 || r0[1] < 0 || last_pkt[0].word_cycle.size() == 0 ||
+           last_pkt[1].word_cycle.size() == 0) begin
+      for (int i = 0; i < 2; i++) begin
+        if (now >= release_at[i]) snk[i].always_ready = 1;
+        if (r0[i] < 0) r0[i] = rd_first_arrival(1 - i, t0 + restart);
+      end
       if (now >= t0 + restart) begin
         src[0].enable = 1;
         src[1].enable = 1;
       end
+      if (now > t0 + restart + 2000)
+        finish("ring drain: the backlog or the first new flit did not arrive");
       wait_cycles(1);
     end
-    src[0].enable = 1;
-    src[1].enable = 1;
+    done = 1;
+    for (int i = 0; i < 2; i++) begin
+      int off;
+      longint last_take;
+      // the last backlog word is the last earlier word of the first new flit
+      last_take = last_pkt[i].word_cycle[last_pkt[i].word_cycle.size()-1];
+      off = int'(last_take - r0[i]);
+      rgl_report::info($sformatf(
+                       "ring drain round %0d, %s: release in %0d aimed at %s, R0 in %0d (%0d after the restart), last backlog word taken in %s",
+                       rounds,
+                       i ? "B to A" : "A to B",
+                       rel[i],
+                       rd_rel(
+                           aim[i]
+                       ),
+                       r0[i],
+                       r0[i] - t0 - restart,
+                       rd_rel(
+                           off
+                       )
+                       ));
+      if (off >= -1 && off <= 1) seen_at[i][off+1]++;
+      // the next round from what this one saw
+      if (r0[i] - t0 - restart < lag_lo[i]) lag_lo[i] = int'(r0[i] - t0 - restart);
+      r0_last[i] = r0[i];
+      drain_time[i] = int'(last_take - release_at[i]);
+      for (int x = 0; x < 3; x++)
+      if (seen_at[i][(aim[i] + 1 + x) % 3] == 0) begin
+        aim[i] = (aim[i] + 1 + x) % 3 - 1;
+        break;
+      end
+      if (seen_at[i][0] == 0 || seen_at[i][1] == 0 || seen_at[i][2] == 0) done = 0;
+    end
     wait_cycles(delay + 120);
   end
   drain(20000);
+  $display("RESULT ring drain: %0d rounds after the first, R0 - 1, R0 and R0 + 1 reached %0d, %0d, %0d times (A to B) and %0d, %0d, %0d times (B to A)",
+           rounds, seen_at[1][0], seen_at[1][1], seen_at[1][2], seen_at[0][0], seen_at[0][1],
+           seen_at[0][2]);
   for (int d = 0; d < 2; d++) begin
     string l;
     l = "";
