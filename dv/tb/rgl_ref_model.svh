@@ -77,6 +77,11 @@ class rgl_ref_model;
   // may never reach the sender of direction 1 - d: its NOPs and resends are
   // not judged against them.
   bit lp_unseen[2];
+  // the same for a while after the receiver was seen to frame a beat
+  // unlike the sender, as around a link exit in an L0p change: the
+  // acknowledgements catch up a round trip after both restart their framing
+  longint lp_unseen_until[2] = '{-1, -1};
+  localparam int UNSEEN_CYCLES = 2000;
   rgl_packet last_delivered[2];
 
   // REPLAY TRACKING, per direction
@@ -864,7 +869,7 @@ class rgl_ref_model;
   function void check_resend(int d, const ref flit_t f, input rgl_lp_t lp, input string who,
                              input longint t1);
     int dst;
-    if (tx_acked_at[d][lp.seq] >= 0 && tx_acked_at[d][lp.seq] <= t1 - ACK_MARGIN && !lp_unseen[1-d])
+    if (tx_acked_at[d][lp.seq] >= 0 && tx_acked_at[d][lp.seq] <= t1 - ACK_MARGIN && !lp_blind(1-d))
       rgl_report::error($sformatf(
                         "%s: resend of sequence %0d in share cycle %0d, acknowledged in cycle %0d",
                         who,
@@ -940,7 +945,7 @@ class rgl_ref_model;
     row_free = !fi_sent[d][prev] ||
         (tx_acked_at[d][prev] >= 0 && tx_acked_at[d][prev] <= t1 - ACK_MARGIN);
     span_ok = (tx_next_seq[d] - tx_oldest[d] + TB_SEQ_MOD) % TB_SEQ_MOD < `RGL_SEQ_HALF - 1;
-    if (row_free && span_ok && !lp_unseen[1-d])
+    if (row_free && span_ok && !lp_blind(1-d))
       rgl_report::error($sformatf(
                         "%s: NOP in share cycle %0d while %0d words wait and the window is open (row of flit %0d acknowledged in cycle %0d, oldest unacknowledged %0d, next %0d)",
                         who,
@@ -952,6 +957,10 @@ class rgl_ref_model;
                         tx_next_seq[d]
                         ));
     else st_nop_window_full[d]++;
+  endfunction
+
+  function bit lp_blind(int x);
+    return lp_unseen[x] || rgl_report::now <= lp_unseen_until[x];
   endfunction
 
   // cumulative acknowledgement a for the flits of sender s, in effect in e

@@ -58,6 +58,7 @@ class rgl_rx_watch;
   bit [21:0] ann_msg[2][$];
   int ann_at[2][$];  // frame count of their switch flit
   int out_of_step[2];  // flits framed differently from the sender's framing
+  longint misframed_at[2] = '{-1, -1};  // last beat framed unlike the sender's
 
   // receive switches: R1 of the last flit at the old width, old and new lanes
   longint sw_r1[2][$];
@@ -188,6 +189,7 @@ class rgl_rx_watch;
       asm_sent[i] = 1;
     end
     asm_sent[i] &= same;
+    if (sent_w != w[i] || sent_b != nb[i]) misframed_at[i] = n;
     rgl_flit_codec::beat_to_flit(asm_f[i], p, w[i], nb[i]);
     nb[i]++;
     if (nb[i] < 16 / w[i]) return;

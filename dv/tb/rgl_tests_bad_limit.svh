@@ -26,6 +26,8 @@ task bl_monitor();
                        vif[i].phy_rx_valid === 1'b1, rxd, vif[i].phy_retrain === 1'b1,
                        vif[i].phy_tx_valid === 1'b1, txd, vif[i].phy_lane_idle, phy.rx_w[i],
                        phy.rx_b[i], phy.ch[1-i].delay, model.is_active(i, now));
+      if (bl_watch.misframed_at[i] == now)
+        model.lp_unseen_until[1-i] = now + rgl_ref_model::UNSEEN_CYCLES;
     end
     ex_judge();
   end
