@@ -36,7 +36,8 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   soak_1e2 \
   rx_rate_after_stall \
   bad_limit_retrain \
-  bad_limit_link_lost_traffic
+  bad_limit_link_lost_traffic \
+  link_down_held_beat
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
 # macros and their simulation models in dv/models

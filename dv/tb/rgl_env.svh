@@ -317,6 +317,9 @@ class rgl_env;
       foreach (snk[i].got_q[k]) model.rx_packet(1 - i, snk[i].got_q[k], n);
       src[i].sample(n, link_quiet());
       apb[i].sample(n);
+      // pulses of m_rx_np_done count only while active
+      if (rst_drv[i] && vif[i].m_rx_np_done === 1'b1 && model.is_active(i, n))
+        model.credit_return(i, 2 * `RGL_CLASS_NP, 1, n);
     end
 
     // pending non-posted releases belong to the old link

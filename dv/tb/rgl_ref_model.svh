@@ -184,6 +184,18 @@ class rgl_ref_model;
   bit [15:0] cb_lim[2][$];
   int st_credit_checks[2];
 
+  // CREDITS RETURNED BY EACH RECEIVER, by receiving instance. With
+  // check_returns set, every credit update on phy_tx must carry the pool
+  // size plus the credits returned in the session before the cycle its link
+  // payload was formed (a return in that cycle may wait for the next
+  // update). A beat taken after the session that loaded it onto m_rx
+  // returns nothing.
+  bit check_returns = 0;
+  longint ret_cyc[2][8][$];  // cycle and running total of each return
+  bit [15:0] ret_sum[2][8][$];
+  int st_return_checks[2];
+  int st_held_no_return[2];  // packets of a held beat that returned nothing
+
   // STATISTICS (per direction)
   int st_accepted_pkts[2];
   int st_tx_new[2];
@@ -247,6 +259,73 @@ class rgl_ref_model;
       tx_state[d] = TXS_RESET;
       last_tx_id[d] = -1;
     end
+  endfunction
+
+  // pool sizes by select (2 x pool + data), from the credit table
+  static function int pool_size(int sel);
+    int sizes_large[8] = '{512, 2048, 256, 2048, 512, 2048, 2560, 22784};
+    int sizes_small[8] = '{128, 512, 64, 1152, 128, 512, 640, 5056};
+    return TB_SMALL ? sizes_small[sel] : sizes_large[sel];
+  endfunction
+
+  // a return of k credits to select sel by the receiver of instance r
+  function void credit_return(int r, int sel, int k, longint cyc);
+    bit [15:0] t;
+    int n;
+    n = ret_sum[r][sel].size();
+    t = (n ? ret_sum[r][sel][n-1] : 16'd0) + 16'(k);
+    ret_cyc[r][sel].push_back(cyc);
+    ret_sum[r][sel].push_back(t);
+  endfunction
+
+  // returns of instance r to select sel made before cycle c
+  function bit [15:0] returned_before(int r, int sel, longint c);
+    for (int k = ret_cyc[r][sel].size() - 1; k >= 0; k--)
+    if (ret_cyc[r][sel][k] < c) return ret_sum[r][sel][k];
+    return 0;
+  endfunction
+
+  // A credit update in a non-init flit of instance i, link payload formed
+  // in f. A limit that holds more than the returns made by f, or fewer than
+  // those made by f - RETURN_LAG, is an error; with exact_returns set, so is
+  // one that misses a return made before f. The largest lag seen is kept.
+  bit exact_returns = 0;
+  localparam int RETURN_LAG = 16;
+  int st_return_lag_max[2];
+  int st_return_late[2];
+
+  function void check_update(int i, bit [21:0] msg, longint f, string who);
+    int sel, lag;
+    bit [15:0] got, want, hi;
+    if (!check_returns || msg[`RGL_MSG_KIND] != `RGL_KIND_CREDIT) return;
+    sel  = msg[`RGL_CREDIT_SEL];
+    got  = msg[`RGL_CREDIT_LIMIT];
+    want = 16'(pool_size(sel)) + returned_before(i, sel, f);
+    hi   = 16'(pool_size(sel)) + returned_before(i, sel, f + 1);
+    st_return_checks[i]++;
+    if (got == want || got == hi) return;
+    // how far back the limit stops
+    lag = -1;
+    for (int k = 1; k <= RETURN_LAG && lag < 0; k++)
+    if (got == 16'(pool_size(sel)) + returned_before(i, sel, f - k)) lag = k;
+    if (lag > 0) begin
+      st_return_late[i]++;
+      if (lag > st_return_lag_max[i]) st_return_lag_max[i] = lag;
+    end
+    if (lag < 0 || exact_returns)
+      rgl_report::error($sformatf(
+                        "%s: credit update of select %0d carries limit %0d, expected %0d%s (pool size %0d plus the credits returned in the session before cycle %0d, when its link payload was formed)%s",
+                        who,
+                        sel,
+                        got,
+                        want,
+                        hi != want ? $sformatf(" or %0d", hi) : "",
+                        pool_size(
+                            sel
+                        ),
+                        f,
+                        lag > 0 ? $sformatf("; it holds the returns made before cycle %0d", f - lag) : ""
+                        ));
   endfunction
 
   // index of a width by its beats per flit: x16 0, x8 1, x4 2, x2 3, x1 4
@@ -370,6 +449,10 @@ class rgl_ref_model;
   function void enter_active(int d, longint cyc);
     tx_state[d] = TXS_ACTIVE;
     exit_pend[d] = 0;
+    for (int k = 0; k < 8; k++) begin
+      ret_cyc[d][k].delete();
+      ret_sum[d][k].delete();
+    end
     for (int k = 0; k < 8; k++) begin
       cr_used[d][k] = 0;
       cr_eff[d][k].delete();
@@ -698,6 +781,7 @@ class rgl_ref_model;
                         ));
     if (tx_state[d] != TXS_ACTIVE) enter_active(d, cyc);
     last_formed[d] = formed;
+    if (!exit_pend[d]) check_update(d, lp.msg, formed, who);
     tx_l0p(d, lp, cyc, w);
     if (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK) begin
       st_tx_naks[d]++;
@@ -1004,6 +1088,7 @@ class rgl_ref_model;
     int pool, sel;
     bit [15:0] l;
     pool = pfx[`RGL_PFX_POOL] ? 3 : int'(pfx[`RGL_PFX_CLASS]);
+    p.pool = pool;
     for (int data = 0; data < 2; data++) begin
       sel = 2 * pool + data;
       cr_used[d][sel] = cr_used[d][sel] + (data ? 16'(p.len) : 16'd1);
@@ -1256,6 +1341,15 @@ class rgl_ref_model;
                             left_active_at[1-d]
                             ));
         if (e.t0 < left_active_at[1-d] && cyc >= left_active_at[1-d]) st_held_delivered[d]++;
+        // credits return with the last word, the non-posted header on
+        // m_rx_np_done, and only within the session that loaded the beat
+        if (is_active(1 - d, cyc) && e.pool >= 0) begin
+          if (held_at_exit(rp, left_active_at[1-d])) st_held_no_return[d]++;
+          else begin
+            if (e.cls != `RGL_CLASS_NP) credit_return(1 - d, 2 * e.pool, 1, cyc);
+            credit_return(1 - d, 2 * e.pool + 1, e.len, cyc);
+          end
+        end
         st_delivered[d]++;
         if (!e.droppable) st_after_recovery[d]++;
         rx_latency(d, e, rp, cyc);

@@ -80,6 +80,7 @@ class rgl_packet;
   longint word_appear[];  // receive: first cycle its beat was on m_rx
   int word_pos[];  // receive: segment * 8 + word in its beat
   int epoch;  // sender's session when it started
+  int pool = -1;  // credit pool charged at the sender (3 is the shared pool)
   int chk_off[$];  // Rx latency checks of flits starting in it
   longint chk_r0[$];
   int chk_seq[$];

@@ -80,6 +80,7 @@ class rgl_tests extends rgl_env;
       "cover_crossing_same_width": test_cover_crossing_same_width();
       "ring_drain_arrival": test_ring_drain_arrival();
       "link_down_traffic": test_link_down_traffic();
+      "link_down_held_beat": test_link_down_held_beat();
       "link_down_replay": test_link_down_replay();
       "link_down_gbn": test_link_down_gbn();
       "link_down_l0p": test_link_down_l0p();

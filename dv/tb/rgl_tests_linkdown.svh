@@ -319,6 +319,89 @@ task test_link_down_l0p();
   ld_end(200);
 endtask
 
+// BEAT HELD ON m_rx ACROSS A LINK EXIT
+// The client of one end holds m_rx_ready low with a beat on m_rx that ends
+// at least one packet, and phy_link_up of that end falls. The client keeps
+// the beat until both ends are active again and the credit updates of the
+// new session have come round, then takes it. The packets that end in the
+// held beat are delivered, one that starts or continues in it ends with
+// abort, no m_rx_np_done is given for it, and it returns no credits: every
+// credit update must carry the pool size plus the credits returned in its
+// own session (interface specification, link down under traffic). The
+// partner's source pauses while the client holds the beat. Rounds alternate
+// the end.
+task test_link_down_held_beat();
+  int rounds, i;
+  longint deadline;
+  rounds = ld_plusarg_int("rounds", 6);
+  ld_start(2001, ld_plusarg_int("delay", $urandom_range(8, 60)));
+  model.check_returns = 1;
+  set_traffic(0, 0, 1, 64, 80, -1);
+  src[0].enable = 1;
+  src[1].enable = 1;
+  wait_cycles(300);
+  for (int r = 0; r < rounds; r++) begin
+    i = r % 2;
+    wait_cycles($urandom_range(50, 400));
+    // a beat that ends a packet, left waiting on m_rx
+    snk[i].always_ready = 0;
+    snk[i].ready_pct = 0;
+    deadline = now + 2000;
+    while (!(vif[i].m_rx_valid === 1'b1 && vif[i].m_rx_ready === 1'b0 &&
+             (vif[i].m_rx_end & vif[i].m_rx_seg_valid) != 0)) begin
+      if (now > deadline) finish($sformatf("held beat %0d: no beat ending a packet on m_rx", r));
+      // take the waiting beat, which ends nothing
+      snk[i].ready_pct = (vif[i].m_rx_valid === 1'b1 && vif[i].m_rx_ready === 1'b0) ? 100 : 0;
+      wait_cycles(1);
+      snk[i].ready_pct = 0;
+    end
+    src[1-i].enable = 0;
+    rgl_report::info($sformatf(
+                     "held beat %0d: the client of %s holds a beat ending %0d packets",
+                     r,
+                     rgl_ref_model::inst(
+                         i
+                     ),
+                     $countones(
+                         vif[i].m_rx_end & vif[i].m_rx_seg_valid
+                     )
+                     ));
+    ld_drop(i, $urandom_range(1, 60), $urandom_range(0, 1));
+    wait_link(20000, $sformatf("held beat %0d", r));
+    // the new session's updates come round while the beat is still held
+    wait_cycles(2 * phy.ch[0].delay + 200);
+    if (vif[i].m_rx_valid !== 1'b1)
+      rgl_report::error($sformatf(
+                        "held beat %0d: m_rx_valid of %s fell while m_rx_ready was low",
+                        r,
+                        rgl_ref_model::inst(
+                            i
+                        )
+                        ));
+    snk[i].ready_pct = 80;
+    src[1-i].enable = 1;
+    ld_recover($sformatf("held beat %0d", r), 30);
+  end
+  ld_end(200);
+  $display(
+      "RESULT held beat: %0d and %0d packets delivered from beats held across an exit, %0d and %0d of them after the next session began and returning no credits; %0d and %0d credit updates checked",
+      model.st_held_delivered[0], model.st_held_delivered[1], model.st_held_no_return[0],
+      model.st_held_no_return[1], model.st_return_checks[0], model.st_return_checks[1]);
+  $display(
+      "RESULT credit updates missing returns made before their link payload was formed: A %0d (up to %0d cycles), B %0d (up to %0d cycles)",
+      model.st_return_late[0], model.st_return_lag_max[0], model.st_return_late[1],
+      model.st_return_lag_max[1]);
+  for (int k = 0; k < 2; k++) begin
+    if (model.st_held_no_return[k] == 0)
+      rgl_report::error($sformatf(
+                        "case not reached: no packet of direction %0d taken from a held beat in the next session",
+                        k
+                        ));
+    if (model.st_return_checks[k] == 0)
+      rgl_report::error($sformatf("no credit update of %s checked", rgl_ref_model::inst(k)));
+  end
+endtask
+
 // RETRAINING AND LINK DOWNS AT RANDOM POINTS
 // Uncorrectable flits at 1E-3 both ways under saturating traffic, and at
 // random points a fall of phy_link_up or a software retrain from either end,
