@@ -232,18 +232,30 @@ yet, and known means that it runs and fails for a listed known issue.
    * - ring_drain_arrival
      - the receive ring emptied around a flit's arrival. Each round builds a
        backlog with ``m_rx_ready`` low, stops the sources, releases
-       ``m_rx_ready`` and starts the sources again a fixed time later, the
-       release swept over 31 cycles so that the last backlog word leaves in
-       R0 - 1, R0 and R0 + 1 of the first new flit (each case required in
-       each direction). Every flit's latency rule and every packet checked.
+       ``m_rx_ready`` and starts the sources again a fixed time later. Each
+       round measures R0 of the first new flit and the cycle in which the
+       last backlog word was taken, and the next round sets its release from
+       them, aiming at R0 - 1, R0 and R0 + 1 in turn until the last backlog
+       word has left in each of the three in each direction (at most 40
+       rounds). Every flit's latency rule and every packet checked.
      - passes
    * - link_down_traffic
      - random falls of ``phy_link_up`` at A, B or both (1 to 200 cycles,
        with and without the channel emptied) under saturating traffic both
        ways. The scoreboard follows the rule of link down under traffic
-       (leading run per session, no delivery after the receiver left active,
-       every packet of the next session delivered), ``LINK_DOWNS`` of each
-       end equals the exits from active seen on ``phy_tx``, one per fall
+       (leading run per session, no delivery after the receiver left active
+       but from the beat held on ``m_rx`` in the exit cycle, every packet of
+       the next session delivered), ``LINK_DOWNS`` of each end equals the
+       exits from active, one per fall
+     - passes
+   * - link_down_held_beat
+     - the client holds ``m_rx_ready`` low with a beat that ends a packet
+       while ``phy_link_up`` of its end falls, and takes the beat only once
+       both ends are active again and the new session's credit updates have
+       come round. The packets ending in the beat are delivered, a packet
+       open in it ends with abort, and every credit update of both ends
+       carries the pool size plus the credits returned in its own session
+       (the held beat returns none)
      - passes
    * - link_down_gbn
      - the same, with the fall during a go-back-N (``HOLD_ROOM`` 511) once
@@ -256,7 +268,9 @@ yet, and known means that it runs and fails for a listed known issue.
      - known
    * - link_down_l0p
      - the same, with the fall in each phase of an L0p change (after the
-       request, the partner's ack, the first announcement, the switch)
+       request, the partner's ack, the first announcement, the switch). An
+       exit with the transmit switch pending or the receiver armed must pulse
+       ``phy_retrain`` in the cycle after, and one with neither must not
      - passes
    * - retrain_random
      - falls of ``phy_link_up`` and software retrains at random points,
@@ -298,6 +312,33 @@ yet, and known means that it runs and fails for a listed known issue.
        and ``review_reset_idle`` fail on it (README, known issues)
      - known
 
+Link exits
+~~~~~~~~~~
+
+The reference model takes a fall of ``phy_link_up`` as an exit from active
+in the cycle after the first low cycle, which we call E. From E on it checks
+the following:
+
+* ``s_tx`` accepts only the rest of an open packet. A packet started from E
+  on belongs to no session and must not be delivered.
+* A flit whose link payload was formed before E (two cycles after the share
+  cycle of the beat that carries byte 236) goes out as the non-init flit it
+  was, and every later flit is an init flit.
+* The receiver delivers nothing of the old session after E, apart from the
+  packets that end in the beat held on ``m_rx`` in E. The held beat owes no
+  ``m_rx_np_done`` and returns no credits.
+* L0p messages take effect only while active. The transmitter switches
+  exactly when the echo took effect no later than two cycles before the
+  switch flit's first share cycle and that share cycle is not after E.
+* ``phy_retrain`` pulses in E + 1 if, and only if, the transmitter had a
+  switch pending or the receiver was armed in E.
+
+For an exit on a received init flit or on the init time-out, the model
+knows E only as lying between the cycle after the last non-init link
+payload was formed and the cycle the first init one was. It checks the
+retrain rule there only where the rule gives the same answer over the whole
+range.
+
 Sizing on the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -322,6 +363,12 @@ the same case on both builds with unchanged checks on the large build:
   saturated link would grow. The reference model takes a backlog to end at
   the slower rate, and an expected flit that arrives before then may go
   through its hold slot (``HELD``) and has no fixed latency.
+* The receive watch finds each receive switch by counting frames of B
+  beats at the receive width from the flit that carries the announcement,
+  as the block does, so its switch stays on the partner's flit after whole
+  flits are lost and moves with a partial loss. The same watch keeps the
+  cycles in which each receiver is armed, which decide the retrain on a link
+  exit.
 * In ``cover_init_link_lost`` each direction loses a whole number of flits
   while ``phy_link_up`` is low, so both receivers stay in step. A loss of
   part of a flit puts them out of step, and the bad-flit limit then asks
