@@ -138,7 +138,7 @@ yet, and known means that it runs and fails for a listed known issue.
    * - goodput
      - 1E-3 uncorrectable flits on a 174-cycle round trip, goodput at least
        99% of the error-free figure
-     - known
+     - passes
    * - review_hold_distance, review_reset_idle, review_mid_packet_pause,
        review_flag_wait, review_np_deadlock, review_np_store_at_pool,
        review_init_in_flight, review_init_lost_answers
@@ -265,7 +265,7 @@ yet, and known means that it runs and fails for a listed known issue.
    * - link_down_replay
      - the same, with the fall while the receiver holds flits behind a lost
        one or the resend is in flight
-     - known
+     - passes
    * - link_down_l0p
      - the same, with the fall in each phase of an L0p change (after the
        request, the partner's ack, the first announcement, the switch). An
@@ -276,7 +276,7 @@ yet, and known means that it runs and fails for a listed known issue.
      - falls of ``phy_link_up`` and software retrains at random points,
        some retrains while the link comes back, with uncorrectable flits at
        1E-3 both ways under saturating traffic
-     - known
+     - passes
    * - rx_rate_after_stall
      - saturating traffic of 10-word bodies, ``m_rx_ready`` low for 40
        cycles, then the body words taken per cycle over 3,000 cycles against
@@ -287,7 +287,7 @@ yet, and known means that it runs and fails for a listed known issue.
        reduced width (x8, x4, x2; small build x2, x1), on an idle and on a
        busy link, with the channel losing every beat while it is low. The
        link must come back and carry traffic.
-     - known
+     - passes
    * - three_gaps_lost_nak
      - three flits of A four numbers apart lost at once, and B's selective
        nak of the second lost too. Every packet once and in order, every
@@ -308,8 +308,8 @@ yet, and known means that it runs and fails for a listed known issue.
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx
-       latency 7 and Rx latency 9 from the first beat. ``ring_drain_arrival``
-       and ``review_reset_idle`` fail on it (README, known issues)
+       latency 7 and Rx latency 9 from the first beat. Those that do not
+       pass on it yet are listed under known issues in the README
      - known
 
 Link exits
