@@ -41,8 +41,12 @@ task ld_drop(int which, int k, bit flush);
 endtask
 
 // a random fall: end, length and channel loss drawn from the seed
+// (+fall=K fixes the length)
 task ld_drop_random(int max_len = 200);
-  ld_drop($urandom_range(0, 2), $urandom_range(1, max_len), $urandom_range(0, 1));
+  int which, k;
+  which = $urandom_range(0, 2);
+  k = ld_plusarg_int("fall", $urandom_range(1, max_len));
+  ld_drop(which, k, $urandom_range(0, 1));
 endtask
 
 // software retrain request from instance i
