@@ -387,10 +387,10 @@ formal         credits, the hold buffers, in-order delivery and the        passe
                replay rows (see Formal proofs)
 macro path     the top-level tests with ``RAM_MACROS=1``: the RAMs tiled   partly run
                from the platform macros (``RGL_USE_MACROS``) with their
-               simulation models in ``dv/models``. Of the link-down, ring,
-               replay, soak, bad-limit and cover tests run so on the large
-               build, all pass but ``cover_sel_queue_full``, which fails
-               without it too
+               simulation models in ``dv/models``. Of the link-down,
+               ring, replay, soak, bad-limit and cover tests run so on
+               the large build, all pass but ``cover_sel_queue_full``,
+               which fails without it too
 synth          the full large build, with the carry-select path and the    fails timing
                path from the ``s_tx`` pins to ``s_tx_ready`` reported
 =============  ==========================================================  ============
