@@ -396,21 +396,6 @@ was reviewed before its RTL in the same way. Every finding was accepted.
    :header-rows: 1
    :widths: 5 40 9 30 16
 
-Review of the link-exit rules and L0p arming
---------------------------------------------
-
-The link-exit rules of the specification and the L0p switch found by
-counting received frames from the flit that carries the announcement were
-reviewed after their RTL, from the specification alone. Rows L1 to L10 are
-faults with a failing case and A1 to A6 are places where two readers would
-build different logic. The figures are for the large build, x16 to x8, with
-an 80-cycle channel. Where the test named is not yet written, the row says
-so.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 37 9 31 18
-
    * - #
      - failing case
      - severity
@@ -472,7 +457,7 @@ so.
        small build's synthesis puts the later parts at the scan about 970 ps
        into the cycle, and the path from ``carry_reg`` through the offsets and
        the scan into the pending-start registers misses the clock by
-       118.7 ps. The amounts are now formed a cycle ahead (section below).
+       118.7 ps. Forming the shift amounts a cycle ahead is the next step.
      - synthesis of the small build (``make synth``, synthesis step); the
        large build was not synthesized
    * - H8
@@ -483,7 +468,26 @@ so.
        updated; the small build's *N*, lines and win-back are given.
      - formatter unit test at four lanes, small-rx_rate_after_stall
 
+Review of the link-exit rules and L0p arming
+--------------------------------------------
 
+The link-exit rules of the specification and the L0p switch found by
+counting received frames from the flit that carries the announcement were
+reviewed after their RTL, from the specification alone. Rows L1 to L10 are
+faults with a failing case and A1 to A6 are places where two readers would
+build different logic. The figures are for the large build, x16 to x8, with
+an 80-cycle channel. Where the test named is not yet written, the row says
+so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 31 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
    * - L1
      - A flit inside the 256-flit lead is bad. A receiver that counts only
        good flits reaches its count late, reads the partner's x8 flits as

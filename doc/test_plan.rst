@@ -138,7 +138,7 @@ yet, and known means that it runs and fails for a listed known issue.
    * - goodput
      - 1E-3 uncorrectable flits on a 174-cycle round trip, goodput at least
        99% of the error-free figure
-     - known
+     - passes
    * - review_hold_distance, review_reset_idle, review_mid_packet_pause,
        review_flag_wait, review_np_deadlock, review_np_store_at_pool,
        review_init_in_flight, review_init_lost_answers
@@ -232,18 +232,30 @@ yet, and known means that it runs and fails for a listed known issue.
    * - ring_drain_arrival
      - the receive ring emptied around a flit's arrival. Each round builds a
        backlog with ``m_rx_ready`` low, stops the sources, releases
-       ``m_rx_ready`` and starts the sources again a fixed time later, the
-       release swept over 31 cycles so that the last backlog word leaves in
-       R0 - 1, R0 and R0 + 1 of the first new flit (each case required in
-       each direction). Every flit's latency rule and every packet checked.
+       ``m_rx_ready`` and starts the sources again a fixed time later. Each
+       round measures R0 of the first new flit and the cycle in which the
+       last backlog word was taken, and the next round sets its release from
+       them, aiming at R0 - 1, R0 and R0 + 1 in turn until the last backlog
+       word has left in each of the three in each direction (at most 40
+       rounds). Every flit's latency rule and every packet checked.
      - passes
    * - link_down_traffic
      - random falls of ``phy_link_up`` at A, B or both (1 to 200 cycles,
        with and without the channel emptied) under saturating traffic both
        ways. The scoreboard follows the rule of link down under traffic
-       (leading run per session, no delivery after the receiver left active,
-       every packet of the next session delivered), ``LINK_DOWNS`` of each
-       end equals the exits from active seen on ``phy_tx``, one per fall
+       (leading run per session, no delivery after the receiver left active
+       but from the beat held on ``m_rx`` in the exit cycle, every packet of
+       the next session delivered), ``LINK_DOWNS`` of each end equals the
+       exits from active, one per fall
+     - passes
+   * - link_down_held_beat
+     - the client holds ``m_rx_ready`` low with a beat that ends a packet
+       while ``phy_link_up`` of its end falls, and takes the beat only once
+       both ends are active again and the new session's credit updates have
+       come round. The packets ending in the beat are delivered, a packet
+       open in it ends with abort, and every credit update of both ends
+       carries the pool size plus the credits returned in its own session
+       (the held beat returns none)
      - passes
    * - link_down_gbn
      - the same, with the fall during a go-back-N (``HOLD_ROOM`` 511) once
@@ -253,16 +265,18 @@ yet, and known means that it runs and fails for a listed known issue.
    * - link_down_replay
      - the same, with the fall while the receiver holds flits behind a lost
        one or the resend is in flight
-     - known
+     - passes
    * - link_down_l0p
      - the same, with the fall in each phase of an L0p change (after the
-       request, the partner's ack, the first announcement, the switch)
+       request, the partner's ack, the first announcement, the switch). An
+       exit with the transmit switch pending or the receiver armed must pulse
+       ``phy_retrain`` in the cycle after, and one with neither must not
      - passes
    * - retrain_random
      - falls of ``phy_link_up`` and software retrains at random points,
        some retrains while the link comes back, with uncorrectable flits at
        1E-3 both ways under saturating traffic
-     - known
+     - passes
    * - rx_rate_after_stall
      - saturating traffic of 10-word bodies, ``m_rx_ready`` low for 40
        cycles, then the body words taken per cycle over 3,000 cycles against
@@ -273,7 +287,7 @@ yet, and known means that it runs and fails for a listed known issue.
        reduced width (x8, x4, x2; small build x2, x1), on an idle and on a
        busy link, with the channel losing every beat while it is low. The
        link must come back and carry traffic.
-     - known
+     - passes
    * - three_gaps_lost_nak
      - three flits of A four numbers apart lost at once, and B's selective
        nak of the second lost too. Every packet once and in order, every
@@ -294,9 +308,36 @@ yet, and known means that it runs and fails for a listed known issue.
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx
-       latency 7 and Rx latency 9 from the first beat. ``ring_drain_arrival``
-       and ``review_reset_idle`` fail on it (README, known issues)
+       latency 7 and Rx latency 9 from the first beat. Those that do not
+       pass on it yet are listed under known issues in the README
      - known
+
+Link exits
+~~~~~~~~~~
+
+The reference model takes a fall of ``phy_link_up`` as an exit from active
+in the cycle after the first low cycle, which we call E. From E on it checks
+the following:
+
+* ``s_tx`` accepts only the rest of an open packet. A packet started from E
+  on belongs to no session and must not be delivered.
+* A flit whose link payload was formed before E (two cycles after the share
+  cycle of the beat that carries byte 236) goes out as the non-init flit it
+  was, and every later flit is an init flit.
+* The receiver delivers nothing of the old session after E, apart from the
+  packets that end in the beat held on ``m_rx`` in E. The held beat owes no
+  ``m_rx_np_done`` and returns no credits.
+* L0p messages take effect only while active. The transmitter switches
+  exactly when the echo took effect no later than two cycles before the
+  switch flit's first share cycle and that share cycle is not after E.
+* ``phy_retrain`` pulses in E + 1 if, and only if, the transmitter had a
+  switch pending or the receiver was armed in E.
+
+For an exit on a received init flit or on the init time-out, the model
+knows E only as lying between the cycle after the last non-init link
+payload was formed and the cycle the first init one was. It checks the
+retrain rule there only where the rule gives the same answer over the whole
+range.
 
 Sizing on the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -322,6 +363,12 @@ the same case on both builds with unchanged checks on the large build:
   saturated link would grow. The reference model takes a backlog to end at
   the slower rate, and an expected flit that arrives before then may go
   through its hold slot (``HELD``) and has no fixed latency.
+* The receive watch finds each receive switch by counting frames of B
+  beats at the receive width from the flit that carries the announcement,
+  as the block does, so its switch stays on the partner's flit after whole
+  flits are lost and moves with a partial loss. The same watch keeps the
+  cycles in which each receiver is armed, which decide the retrain on a link
+  exit.
 * In ``cover_init_link_lost`` each direction loses a whole number of flits
   while ``phy_link_up`` is low, so both receivers stay in step. A loss of
   part of a flit puts them out of step, and the bad-flit limit then asks
@@ -340,7 +387,10 @@ formal         credits, the hold buffers, in-order delivery and the        passe
                replay rows (see Formal proofs)
 macro path     the top-level tests with ``RAM_MACROS=1``: the RAMs tiled   partly run
                from the platform macros (``RGL_USE_MACROS``) with their
-               simulation models in ``dv/models``
+               simulation models in ``dv/models``. Of the link-down,
+               ring, replay, soak, bad-limit and cover tests run so on
+               the large build, all pass but ``cover_sel_queue_full``,
+               which fails without it too
 synth          the full large build, with the carry-select path and the    fails timing
                path from the ``s_tx`` pins to ``s_tx_ready`` reported
 =============  ==========================================================  ============
