@@ -397,10 +397,12 @@ top-level test.
    * - ``formal-replay_rows``
      - a row holds one number at a time: a valid row holds an
        unacknowledged number that maps to it, and a new flit is written only
-       to a free row. The span stays within half the sequence space.
+       to a free row. The span stays within half the sequence space, and
+       while the selective queue is not empty, the number kept for its head
+       is that of the head entry.
      - k-induction, depth 2
      - ``a_rows_in_span``, ``a_row_keeps_number``, ``a_write_free_row``,
-       ``a_window``
+       ``a_window``, ``a_queue_head``
    * - ``formal-replay_side``
      - side entries hold distinct unacknowledged numbers that no row holds
      - k-induction, depth 2

@@ -24,6 +24,8 @@ module rgl_replay_checker #(
     input logic [ `RGL_SEQ_W-1:0] queue_head_seq,
     input logic                   t2_write,
     input logic [            4:0] queue_count_reg,
+    input logic [            3:0] queue_head_reg,
+    input logic [ `RGL_SEQ_W-1:0] queue_reg      [  16],
     input logic                   out_valid,
     input logic                   out_resend,
     input logic                   out_payload,
@@ -322,6 +324,12 @@ module rgl_replay_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= 5'd16)
   else $error("selective queue count beyond its depth");
 
+  // the head's number is kept in its own register beside the queue
+  a_queue_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_count_reg != 5'd0 |-> queue_head_seq == queue_reg[queue_head_reg])
+  else $error("queue head number %0d, entry %0d", queue_head_seq, queue_reg[queue_head_reg]);
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out_valid, slot_new, row_free}))
   else $error("control output unknown");
@@ -352,6 +360,8 @@ bind rgl_replay rgl_replay_checker #(
     .queue_head_seq (queue_head_seq),
     .t2_write       (t2_write),
     .queue_count_reg(queue_count_reg),
+    .queue_head_reg (queue_head_reg),
+    .queue_reg      (queue_reg),
     .out_valid      (out_valid),
     .out_resend     (out_resend),
     .out_payload    (out_payload),

@@ -1,4 +1,4 @@
-# Replay unit at LANES=4 (64 rows, 10-bit numbers), first of a chain: a valid row holds one unacknowledged number that maps to it and is written only when free, and the span stays within half the sequence space. Proved for the row of a free watched number, so for every row. Unbounded: k-induction, depth 2.
+# Replay unit at LANES=4 (64 rows, 10-bit numbers), first of a chain: a valid row holds one unacknowledged number that maps to it and is written only when free, the span stays within half the sequence space, and the queue head's number is the head entry's. Proved for the row of a free watched number, so for every row. Unbounded: k-induction, depth 2.
 [options]
 mode prove
 depth 2

@@ -180,6 +180,7 @@ module rgl_replay_formal #(
   wire [ SEQ_W-1:0] head_seq = u_replay.queue_head_seq;
   wire [ SEQ_W-1:0] gbn_seq = u_replay.gbn_eff;
   wire [       4:0] queue_count = u_replay.queue_count_reg;
+  wire [ SEQ_W-1:0] queue_head_entry = u_replay.queue_reg[u_replay.queue_head_reg];
 
   // ACKNOWLEDGEMENT OF THE WATCHED NUMBER
   // Worked out from the link payload fields by the rules of the specification.
@@ -335,6 +336,8 @@ module rgl_replay_formal #(
   // every row, and the later proofs assume them for all rows.
   wire p_span = {1'b0, span} <= `RGL_SEQ_HALF;
   wire p_queue = queue_count <= QUEUE;
+  // the head's number is kept apart from the queue, so it is tied to the entry here
+  wire p_queue_head = queue_count == 5'd0 || head_seq == queue_head_entry;
   wire p_new_span = !new_pending || {1'b0, span} < `RGL_SEQ_HALF;
   wire p_row_owned = !row_valid[watch_row] ||
       (watch_row_seq[ROW_W-1:0] == watch_row && (watch_row_seq - base_seq) < span);
@@ -375,6 +378,7 @@ module rgl_replay_formal #(
         if (check) begin
           i_span : assert (p_span);
           i_queue : assert (p_queue);
+          a_queue_head : assert (p_queue_head);
           i_new_span : assert (p_new_span);
           i_row_owned : assert (p_row_owned);
           i_new_row : assert (p_new_row);
@@ -384,7 +388,7 @@ module rgl_replay_formal #(
     end else begin : g_rows_assumed
       always @(*) begin
         if (check) begin
-          assume (p_span && p_queue && p_new_span);
+          assume (p_span && p_queue && p_queue_head && p_new_span);
           assume (&row_owned);
           assume (!new_pending || !row_valid[next_row]);
         end
