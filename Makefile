@@ -48,12 +48,13 @@ endif
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-# top-link_loss_mid_flit, top-link_down_l0p, top-link_down_traffic: the
-# testbench does not yet follow the link-exit rules of the specification
-# (README, known issues). small-ring_drain_arrival: the test's sweep ignores
-# the small build's slot phase.
-KNOWN_FAIL ?= top-link_loss_mid_flit top-link_down_l0p top-link_down_traffic \
-  small-ring_drain_arrival
+# top-link_loss_mid_flit: after whole flits are lost in a link exit, the
+# testbench finds the receive switch by the receiver's own flit index instead
+# of counting frames from the announcement. top-link_down_traffic:
+# packets delivered in the cycle the receiver leaves active.
+# small-ring_drain_arrival: the test's sweep ignores the small build's slot
+# phase.
+KNOWN_FAIL ?= top-link_loss_mid_flit top-link_down_traffic small-ring_drain_arrival
 export KNOWN_FAIL
 
 # MUTANTS
