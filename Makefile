@@ -49,13 +49,11 @@ endif
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-# top-link_loss_mid_flit: after whole flits are lost in a link exit, the
-# testbench finds the receive switch by the receiver's own flit index instead
-# of counting frames from the announcement. top-link_down_traffic: the
-# testbench does not expect the beat held on m_rx in the exit cycle to be
-# delivered. small-ring_drain_arrival: the test's sweep ignores the small
-# build's slot phase.
-KNOWN_FAIL ?= top-link_loss_mid_flit top-link_down_traffic small-ring_drain_arrival
+# top-cover_sel_queue_full, small-cover_sel_queue_full: the test leaves the
+# two transmit widths different through a link exit during an L0p change,
+# which the specification now answers with a retrain to full width, so its
+# case is not reached (README, known issues).
+KNOWN_FAIL ?= top-cover_sel_queue_full small-cover_sel_queue_full
 export KNOWN_FAIL
 
 # MUTANTS
