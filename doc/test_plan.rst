@@ -291,6 +291,14 @@ yet, and known means that it runs and fails for a listed known issue.
        a retrain request, each counts one link down, and every packet is
        delivered once
      - passes
+   * - cover_sel_queue_full
+     - A requests the narrowest width while every announcement of B is
+       corrupted, so only A's transmitter switches. With A narrower than B,
+       a run of A's flits is made uncorrectable and B's selective nak queue
+       fills. Every lost flit resent once, no go-back-N, no duplicate, every
+       packet once and in order, then B's switch completes once its
+       announcements get through
+     - passes
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx

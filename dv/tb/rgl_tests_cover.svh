@@ -236,22 +236,24 @@ task test_cover_flag_wait_drop();
 endtask
 
 // SELECTIVE RESEND QUEUE FULL
-// Naks and resends each take one flit, so the queue of 16 fills only when
-// A sends its flits slower than B sends its naks. The directions are first
-// made to differ in width (interface specification, L0p: after a fall of
-// phy_link_up a switch whose echo has not arrived is abandoned at its index,
-// announcements are acted on only while active, and the two directions may
-// then differ until the next change): A requests a narrow width, every
-// announcement of B is corrupted, and phy_link_up of A falls just after A's
-// transmitter switched. With A narrow and B at full
-// width, a run of flits from A is made uncorrectable. B holds the flits after
-// them and sends a selective nak for each missing number, faster than A
-// resends, so the queue fills and the rest are dropped and repeated by B's
-// retry (a nak that finds the queue full is dropped, and the receiver's retry
-// repeats it). The replay timer is set long so that only naks resend. Every
-// lost flit is resent once: A's resends match its counter and number at
-// least the lost flits, B counts no duplicate, there is no go-back-N, and the
-// scoreboard delivers every packet once and in order.
+// Naks and resends each take one flit, so the queue of 16 fills only when A
+// sends its flits slower than B sends its naks. The directions are first made
+// to differ in width with a change that completes in one direction only
+// (interface specification, L0p: a transmitter whose echo has not taken
+// effect sends the switch flit at the old width and announces again with the
+// same epoch, and the abandon limit ends only a request still without an
+// answer): A requests a narrow width and every announcement of B is
+// corrupted, so A's transmitter switches and B's stays at full width,
+// announcing again, for as long as the corruption lasts. A run of flits from
+// A is then made uncorrectable. B holds the flits after them and sends a
+// selective nak for each missing number, faster than A resends, so the queue
+// fills and the rest are dropped and repeated by B's retry (a nak that finds
+// the queue full is dropped, and the receiver's retry repeats it). The replay
+// timer is set long so that only naks resend. Every lost flit is resent once:
+// A's resends match its counter and number at least the lost flits, B counts
+// no duplicate, there is no go-back-N, and the scoreboard delivers every
+// packet once and in order. The corruption then stops, and B's next
+// announcement completes the change.
 task test_cover_sel_queue_full();
   int n, delay, code, bpf;
   int unsigned c0[2][`RGL_COUNTERS];
@@ -269,18 +271,14 @@ task test_cover_sel_queue_full();
 
   // WIDTHS MADE TO DIFFER
   // every announcement of B is lost, so A's receiver never arms for it
-  phy.ch[1].target(rgl_channel::TGT_L0P, 100, 4);
+  phy.ch[1].target(rgl_channel::TGT_L0P, 1000, `RGL_L0P_OP_ANNOUNCE);
   l0p_request(0, code, 0);
   deadline = now + 4000;
   while (model.tx_w[0] == TB_LANES) begin
     if (now > deadline) finish("A's transmitter did not switch width");
     wait_cycles(1);
   end
-  // the channels keep every beat: a beat lost inside a flit at a reduced
-  // width would leave the receiver's beat phase wrong until a retraining
-  cv_link_lost(0, 40, 0);
-  phy.ch[1].target(rgl_channel::TGT_NONE, 0);
-  wait_link(20000, "a fall of phy_link_up at A after its switch");
+  wait_cycles(100);
   rgl_report::info($sformatf("phy_tx of A at x%0d, of B at x%0d", model.tx_w[0], model.tx_w[1]));
   cv_expect(
       model.tx_w[0] < model.tx_w[1], $sformatf(
@@ -303,6 +301,19 @@ task test_cover_sel_queue_full();
   wait_cycles((n + 6) * bpf);
   src[0].enable = 0;
   wait_cycles(cv_plusarg_int("settle", 1200));
+  cv_expect(model.tx_w[0] < model.tx_w[1], $sformatf(
+            "case not reached: A at x%0d was not narrower than B at x%0d through the lost run",
+            model.tx_w[0],
+            model.tx_w[1]
+            ));
+
+  // B'S SWITCH COMPLETES
+  phy.ch[1].target(rgl_channel::TGT_NONE, 0);
+  deadline = now + 4000;
+  while (model.tx_w[1] != model.tx_w[0]) begin
+    if (now > deadline) finish("B's transmitter did not switch once its announcements got through");
+    wait_cycles(1);
+  end
   for (int k = 0; k < 2; k++) src[k].max_packets = src[k].generated + 20;
   run_traffic(max_cycles);
   drain(20000);
