@@ -49,11 +49,7 @@ endif
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-# top-cover_sel_queue_full, small-cover_sel_queue_full: the test leaves the
-# two transmit widths different through a link exit during an L0p change,
-# which the specification now answers with a retrain to full width, so its
-# case is not reached (README, known issues).
-KNOWN_FAIL ?= top-cover_sel_queue_full small-cover_sel_queue_full
+KNOWN_FAIL ?=
 export KNOWN_FAIL
 
 # MUTANTS
