@@ -7,10 +7,12 @@
 # it prove (doc/test_plan.rst), so the chain holds only when all of them pass.
 FORMAL_PROOFS = $(sort $(basename $(notdir $(wildcard $(ROOT)/dv/formal/*.sby))))
 FORMAL_DIR = $(BUILD_DIR)/formal
-FORMAL_JOBS ?= $(words $(FORMAL_PROOFS) x)
-# a wall-clock limit, wide because CI runs the proofs beside the tests and a
-# loaded machine stretched two of them past 270 s
-FORMAL_TIMEOUT ?= 1200
+# Two at a time, because CI runs the proofs beside the tests: with every proof
+# at once the replay store proof's induction, about 5 CPU-minutes, was starved
+# past its limit on a loaded 8-core machine.
+FORMAL_JOBS ?= 2
+# a wall-clock limit, wide because the proofs share the machine with the tests
+FORMAL_TIMEOUT ?= 2400
 formal_cmd = cd $(ROOT) && rm -rf $(FORMAL_DIR)/$(1) && \
   timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$(1) dv/formal/$(1).sby; \
   rc=$$?; [ $$rc -ne 124 ] || echo "wall-clock timeout after $(FORMAL_TIMEOUT) s"; \
