@@ -113,76 +113,37 @@ module rgl_rx_ring_take #(
   end
 
   // PICK BY THE CHUNK COUNT
-  reg [     1:0] all_advance;
-  reg [     5:0] all_off;
-  reg [     8:0] all_fill;
-  reg [NSRC-1:0] all_present;
-  reg            all_less;
-  reg            all_more;
-  reg [     8:0] all_shift_w2;
-  reg [     8:0] all_shift_w1;
-  reg [     8:0] all_shift_arrival;
-  reg [     2:0] all_reach;
+  // Each column's fields are packed into one record, and every record bit is
+  // picked by the one-hot count with one AND-OR.
+  localparam FW = 2 + 6 + 9 + NSRC + 9 + 9 + 9 + 3 + 3;  // record bits
+  reg [(NSRC+1)*FW-1:0] each_record;
+  reg [         FW-1:0] picked;
 
   always @* begin
-    for (f = 0; f < 2; f = f + 1) begin
-      for (c = 0; c <= NSRC; c = c + 1) begin
-        pick_column[c] = each_advance[2*c+f];
-      end
-      all_advance[f] = |(count_hot & pick_column);
+    for (c = 0; c <= NSRC; c = c + 1) begin
+      each_record[FW*c+:FW] = {
+        each_advance[2*c+:2],
+        each_off[6*c+:6],
+        each_fill[9*c+:9],
+        each_present[NSRC*c+:NSRC],
+        each_shift_w2[9*c+:9],
+        each_shift_w1[9*c+:9],
+        each_shift_arrival[9*c+:9],
+        each_reach[3*c+:3],
+        each_borrow[c],
+        each_carry[c],
+        each_complete[c]
+      };
     end
-    for (f = 0; f < 6; f = f + 1) begin
+    for (f = 0; f < FW; f = f + 1) begin
       for (c = 0; c <= NSRC; c = c + 1) begin
-        pick_column[c] = each_off[6*c+f];
+        pick_column[c] = each_record[FW*c+f];
       end
-      all_off[f] = |(count_hot & pick_column);
+      picked[f] = |(count_hot & pick_column);
     end
-    for (f = 0; f < 9; f = f + 1) begin
-      for (c = 0; c <= NSRC; c = c + 1) begin
-        pick_column[c] = each_fill[9*c+f];
-      end
-      all_fill[f] = |(count_hot & pick_column);
-    end
-    for (f = 0; f < NSRC; f = f + 1) begin
-      for (c = 0; c <= NSRC; c = c + 1) begin
-        pick_column[c] = each_present[NSRC*c+f];
-      end
-      all_present[f] = |(count_hot & pick_column);
-    end
-    for (f = 0; f < 9; f = f + 1) begin
-      for (c = 0; c <= NSRC; c = c + 1) begin
-        pick_column[c] = each_shift_w2[9*c+f];
-      end
-      all_shift_w2[f] = |(count_hot & pick_column);
-      for (c = 0; c <= NSRC; c = c + 1) begin
-        pick_column[c] = each_shift_w1[9*c+f];
-      end
-      all_shift_w1[f] = |(count_hot & pick_column);
-      for (c = 0; c <= NSRC; c = c + 1) begin
-        pick_column[c] = each_shift_arrival[9*c+f];
-      end
-      all_shift_arrival[f] = |(count_hot & pick_column);
-    end
-    for (f = 0; f < 3; f = f + 1) begin
-      for (c = 0; c <= NSRC; c = c + 1) begin
-        pick_column[c] = each_reach[3*c+f];
-      end
-      all_reach[f] = |(count_hot & pick_column);
-    end
-    all_less = |(count_hot & each_borrow);
-    all_more = |(count_hot & each_carry);
   end
 
-  assign advance            = all_advance;
-  assign off_next           = all_off;
-  assign fill_low_next      = all_fill;
-  assign fill_less          = all_less;
-  assign fill_more          = all_more;
-  assign present_next       = all_present;
-  assign complete_next      = |(count_hot & each_complete);
-  assign shift_w2_next      = all_shift_w2;
-  assign shift_w1_next      = all_shift_w1;
-  assign shift_arrival_next = all_shift_arrival;
-  assign reach_next         = all_reach;
+  assign {advance, off_next, fill_low_next, present_next, shift_w2_next, shift_w1_next,
+          shift_arrival_next, reach_next, fill_less, fill_more, complete_next} = picked;
 
 endmodule
