@@ -292,13 +292,14 @@ at any point, including inside a packet.
 starts a packet of class *c* only while the flag of class *c* is set. While
 the link is active, ``s_tx_ready`` is high only if, for every class that
 starts a packet in the presented beat, that class's flag is set. It can also
-be low while the block's own queue or replay rows are full. Once a beat is
-presented, every flag that is set stays set, with its pool choice, until
-the beat is accepted, so a waiting beat never loses its credits. A flag that
-is clear may still rise while the beat waits. The only exception is the link
-leaving the active state, which clears every flag.
-Because each class has its own flag, posted and completion packets can always
-pass a non-posted packet that waits for credits.
+be low while the block's own queue or replay rows are full. While the credit
+flags stay set, a client that presents full beats back to back has every
+new-data slot filled. Once a beat is presented, every flag that is set stays
+set, with its pool choice, until the beat is accepted, so a waiting beat never
+loses its credits. A flag that is clear may still rise while the beat waits.
+The only exception is the link leaving the active state, which clears every
+flag. Because each class has its own flag, posted and completion packets can
+always pass a non-posted packet that waits for credits.
 
 Receive handshake
 ~~~~~~~~~~~~~~~~~
@@ -395,9 +396,9 @@ acknowledgement and a message like any flit. An init flit carries only an
 init message. Its sequence and acknowledgement fields are zero, and the
 receiver ignores them and the payload region, whose content is not
 specified. A flit with a reserved count is
-treated as a bad flit (counted in ``BAD`` and naked), so no part of it is
-used. Unused message bits are sent as zero and
-ignored on receive.
+treated as a bad flit (counted in ``BAD`` and subject to the nak rule of the
+sequencer), so no part of it is used. Unused message bits are sent as zero
+and ignored on receive.
 
 Messages
 ~~~~~~~~
@@ -702,7 +703,9 @@ good, its sequence number is the next expected one, no flit is held and no
 release is pending, and every body word of earlier flits has been taken from
 ``m_rx`` before R6. Its first body word is either the continuation of the open
 packet or the first body word after its first prefix. A flit with no body word
-(a NOP or one that holds only padding) puts nothing on ``m_rx``.
+(a NOP or one that holds only padding) puts nothing on ``m_rx``. The
+placement rule never sends a payload flit without a body word, and a flit
+that follows one has no fixed latency.
 
 With beats in consecutive cycles the first beat is (beats per flit - 1)
 cycles before R0, which gives these figures. The required 6 cycles large and
@@ -798,7 +801,8 @@ Link state
 ----------
 
 The block is in one of three link states, down, init and active, shown in
-``STATUS``.
+``STATUS``. A change of link state caused by a received flit shows in
+``STATUS`` from its R5.
 
 Bring-up. After reset the block is down. It pulses ``phy_retrain`` in the
 second cycle after reset ends (the first cycle in which a register can have
@@ -837,10 +841,12 @@ update goes out then.
 
 Init flits in flight. A block that has just become active can still receive
 init flits that the partner sent before it became active. While active, good
-init flits are ignored until the first good non-init flit has arrived. If
-none arrives within ``INIT_TIMEOUT`` cycles of entering active, the link goes
-down and returns to init. After that first non-init flit, a good init flit
-means that the partner was reset, and the link goes down and re-inits.
+init flits are ignored until the first good non-init flit has arrived. A
+non-init flit with which the block enters active counts as its first good
+non-init flit. If none arrives within ``INIT_TIMEOUT`` cycles of entering
+active, the link goes down and returns to init. After that first non-init
+flit, a good init flit means that the partner was reset, and the link goes
+down and re-inits.
 
 Leaving active. Whatever the cause, the block discards every flit, its
 sequence state, its credits and every queued word, and sets ``INT_STATUS``
@@ -974,7 +980,8 @@ Transmitter
 * A flit is kept until a cumulative acknowledgement or a held range covers
   it. A flit read for a selective resend is copied to a two-entry side store,
   which frees its row for the flit one row count later while the flit itself
-  stays unacknowledged.
+  stays unacknowledged. A resend that finds both side-store entries in use is
+  not copied, and the flit keeps its row.
 * Acknowledgement. Every good flit's acknowledgement frees every
   unacknowledged flit before the number it names. A value outside the span
   from the oldest unacknowledged number to the next number is stale and
@@ -1015,8 +1022,9 @@ Transmitter
   restart it. On expiry it starts a go-back-N from the oldest unacknowledged
   flit, counts ``TIMER_EXPIRIES``, sets ``INT_STATUS`` bit 3 and restarts. When
   ``REPLAY_LIMIT`` expiries in a row pass without progress, the block pulses
-  ``phy_retrain`` and the expiry count clears. A ``REPLAY_TIMER`` of 0 turns
-  the timer off and a ``REPLAY_LIMIT`` of 0 turns the retrain request off.
+  ``phy_retrain`` in the cycle after the last of them, and the expiry count
+  clears. A ``REPLAY_TIMER`` of 0 turns the timer off and a ``REPLAY_LIMIT``
+  of 0 turns the retrain request off.
   The exact cycles are given under Timers.
 
 Receiver
@@ -1049,8 +1057,8 @@ good payload flit with sequence number *s*, let d = (s - r) mod 1024.
   names the number after the highest number held, or r when nothing is held.
   This is the first flit dropped unless flits between were lost as well. The
   nak is no longer outstanding once its number has been held or delivered.
-* A bad flit raises a nak for r, since its own sequence number cannot be
-  trusted.
+* A bad flit raises a nak for r when r is not held, since its own sequence
+  number cannot be trusted.
 
 The duplicate test is measured from *c* because the sender's span is
 measured from the acknowledgement, which never passes *c*. Every new flit
@@ -1073,10 +1081,13 @@ the release backlog after a replay settles near one round trip and stays
 there, and because the acknowledgement runs ahead of it the sender's rows are
 freed as fast as flits arrive.
 
-A nak for a number is sent once. One retry timer restarts whenever the
-release pointer moves, and when it reaches ``NAK_RETRY`` cycles every
-missing number is naked again and a go-back-N nak is allowed again, so a nak
-for a flit whose resend is already in flight does not cause a second resend.
+A nak for a number is sent once and repeated only at the retry, so a nak for a
+flit whose resend is already in flight does not cause a second resend. One
+retry timer restarts whenever the release pointer moves, and when it reaches
+``NAK_RETRY`` cycles a go-back-N nak is allowed again. The retry timer runs
+only while a flit is held or being released, a nak waits to be sent, or a
+go-back-N nak waits or is outstanding. At the retry every number from *r* up
+to the highest number held or naked that is not held is naked again.
 
 While *c* is missing and *c* + 1 is held, a held-range message goes out with
 nak priority every ``HELD_REPEAT`` cycles. It names *c* as missing and, as
@@ -1119,6 +1130,10 @@ op         name          meaning                                      fields
   partner's answer timer starts in R4 of the request, and its ack or reject
   is sent (the last beat of its flit on ``phy_tx_data``) no later than start
   + ``L0P_ACK_LIMIT``. An answer that cannot be sent by then is not sent.
+  The answer to a partner's request is a reject when its width code is one
+  the build lacks (3 on the small build), and an ack otherwise. A request
+  that takes effect while a change is in progress at this end gets no
+  answer.
 * The abandon timer starts in the cycle the block's own request is sent. If
   no ack or reject has taken effect before start + ``L0P_ABANDON_LIMIT``, the
   request is abandoned in that cycle and ``L0P_ABANDONED`` counts it. A reject
@@ -1135,8 +1150,8 @@ op         name          meaning                                      fields
   wins. Both ends reach the same result from the two requests alone. The link
   changes to the winning width, the end whose request won counts it done, and
   the other end counts its own request rejected. Two crossing requests for the
-  same width with the same priority flag both win: the link changes once and
-  each end counts its own request done.
+  same width both win, whatever their priority flags: the link changes once
+  and each end counts its own request done.
 * After the ack, each transmitter announces the flit index at which it
   switches, with the change's epoch bit. The announced index is the index of
   the flit that carries the announcement (the carrier) plus 256/B, where B
@@ -1169,7 +1184,10 @@ op         name          meaning                                      fields
   framing restarted accepts either epoch.
 * To grow, the block first wakes the lanes (clears their ``phy_lane_idle``),
   waits for their ``phy_lane_ready``, sends wake-ready, and announces only
-  after wake-ready has been both sent and received.
+  after wake-ready has been both sent and received. The lanes are woken once
+  the change is agreed: in R4 + 1 of the partner's ack for this end's
+  request, and in the cycle after the link payload that carries this end's
+  ack is formed for the partner's request.
 * After a shrink, a lane that the new width does not use is reported on
   ``phy_lane_idle`` once neither direction uses it. The transmit side uses it
   up to and including the cycle in which this end's last beat at the old
@@ -1182,6 +1200,7 @@ op         name          meaning                                      fields
 * If the echo is lost the ends disagree, the resulting bad flits end in
   retraining, and retraining restarts both ends at full width.
 * Received L0p messages, echoes included, are acted on only while active.
+  L0p messages that take effect while ``phy_ready`` is low are ignored.
 * Link exit. An exit from active in cycle E while ``phy_ready`` is high (a
   fall of ``phy_link_up``, a good init flit after a non-init flit, or the
   init time-out) ends the change in progress at this end. A request, answer,
@@ -1202,7 +1221,9 @@ op         name          meaning                                      fields
   the abandon (no answer, a link exit, or retraining), and sets its last
   outcome and ``INT_STATUS`` bit 5 or 6 to match. The partner that acked or
   lost the crossing follows the change but counts neither its completion nor
-  its abandon, and its last outcome is left as it was.
+  its abandon, and its last outcome is left as it was. A change is done in
+  the cycle before the first share cycle of the requesting end's switch flit,
+  and a retraining or link exit after that does not abandon it.
 
 
 Timers
@@ -1233,7 +1254,8 @@ value from *t* + 1.
        share cycle is after the expiry starts the go-back-N
    * - nak retry
      - the cycle the release pointer moves, and its own expiry
-     - in start + ``NAK_RETRY`` every missing number may be naked again
+     - in start + ``NAK_RETRY`` the naks are repeated as given under
+       Receiver
    * - held-range repeat
      - the cycle a held range is sent
      - the next held range is sent, with nak priority, from start +
@@ -1344,7 +1366,7 @@ bits read 0.
      - ``HELD_REPEAT``
      - RW
      - 16
-     - [7:0] flits between held-range messages
+     - [7:0] cycles between held-range messages
    * - 0x040
      - ``L0P_REQUEST``
      - RW
@@ -1427,6 +1449,11 @@ index  offset   name                counts
 19     0x14C    GBN_NAKS            go-back-N naks sent
 =====  =======  ==================  ==================================================
 
+A counter or ``INT_STATUS`` bit reads its new value from the cycle after its
+event. The event of a bad flit is in its R4, that of a reserved message or of
+the bad-flit limit in R5 of its flit, and that of a link exit in the exit
+cycle.
+
 The retrain request that follows reset is not counted and sets no interrupt,
 so every counter and ``INT_STATUS`` read 0 after reset until an event occurs.
 
@@ -1455,6 +1482,10 @@ must accept either order.
    * - nak for a flit whose resend is already in flight
      - the flit is resent again if still unacknowledged, and the receiver drops
        the extra copy as a duplicate. The nak retry interval keeps this rare.
+   * - nak naming a flit whose link payload is not yet formed when the nak
+       takes effect
+     - applied, or ignored and counted in ``NAK_IGNORED``. The outcome is
+       free.
    * - go-back-N nak while a go-back-N is running
      - the go-back-N continues from the older of the running position and the
        named number
@@ -1499,6 +1530,9 @@ must accept either order.
    * - software L0p request for the width in force, for width code 3 on the
        small build, while the link is not active or while ``phy_ready`` is low
      - ignored and counted as rejected
+   * - partner's L0p request while this end's own request waits to be sent
+     - the own request is withdrawn and counted as rejected, and the
+       partner's is answered
    * - crossing L0p requests
      - the higher width, unless only the lower carries priority, and both
        ends reach the same result
