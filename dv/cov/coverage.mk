@@ -5,8 +5,9 @@
 # instance and parameter set (hierarchy and module suffix are dropped), so a
 # point counts once per source location and is covered when any run hits it
 # once. A file without points fails unless dv/cov/exclusions.txt names it, and
-# each exclusion there carries a reason. Every cover point is listed with its
-# hit count, and one that no run hit fails unless it is excluded.
+# each exclusion there carries a reason and, for a range, the text of its first
+# line. Every cover point is listed with its hit count, and one that no run hit
+# fails unless it is excluded.
 COV_DIR ?= $(BUILD_DIR)/cov
 override COV_DIR := $(abspath $(COV_DIR))
 COV_UNITS ?= $(UNIT_TESTS)
@@ -54,9 +55,17 @@ cov_top_build = cd $(ROOT) && verilator --binary --timing --timescale 1ns/1ps --
   -Wno-style --build-jobs $(COV_TOP_BUILD_JOBS) $(cov_flags) -f $(TB_LIST) --top-module $(TB_TOP) -Mdir $(COV_DIR)/top -o vtb
 cov_top_run = cd $(ROOT) && $(COV_DIR)/top/vtb +verilator+seed+$(TOP_SEED) +test=$(1) $(call cov_dat,top-$(1)) && \
   grep -q '^TEST $(1) PASS' $(COV_LOG_DIR)/cov-top-$(1).log
-# Every exclusion needs a reason. The points whose first line lies in an excluded
-# range are dropped from the merged data.
-cov_check_exclusions = awk '/^[ \t]*(\#|$$)/ { next } NF < 3 { print "no reason: " $$0; bad = 1 } \
+# Every exclusion needs a reason, and one of a range needs the text of the range's
+# first line, so that an edit that moves the code fails here. The points whose
+# first line lies in an excluded range are dropped from the merged data.
+cov_check_exclusions = awk '/^[ \t]*(\#|$$)/ { next } \
+  { rest = $$0; sub(/^[ \t]*[^ \t]+[ \t]+[^ \t]+/, "", rest); first = $$2 + 0 } \
+  $$2 !~ /^[0-9]+(-[0-9]+)?$$/ { print "bad lines: " $$0; bad = 1; next } \
+  first != 0 { if (!match(rest, /^[ \t]*"[^"]+"/)) { print "no quoted text: " $$0; bad = 1; next } \
+    text = substr(rest, RSTART, RLENGTH); sub(/^[ \t]*"/, "", text); sub(/"$$/, "", text); rest = substr(rest, RLENGTH + 1); \
+    for (i = 0; i < first && (getline line < $$1) > 0; i++); close($$1); \
+    if (i < first || !index(line, text)) { printf "%s line %d does not hold \"%s\"\n", $$1, first, text; bad = 1 } } \
+  rest !~ /[^ \t]/ { print "no reason: " $$0; bad = 1 } \
   END { exit bad }' dv/cov/exclusions.txt
 cov_exclude = awk 'NR == FNR { if ($$0 !~ /^[ \t]*(\#|$$)/) { n = split($$2, r, "-"); \
   file[++k] = $$1; low[k] = r[1]; high[k] = r[n] } next } \
