@@ -362,7 +362,8 @@ module rgl_rx_sequencer #(
   wire ptr_held = slot_valid_reg[nak_slot] & (slot_seq_reg[nak_slot] == nak_ptr_reg);
   wire nak_held = nak_ptr_behind_reg ? rel_held : ptr_held;
   wire gap_open = busy | nak_due | gbn_out_reg | gbn_pend_reg;
-  wire retry_due = gap_open & (retry_reg >= nak_retry) & (nak_retry != 16'd0);
+  wire retry_expiry = (retry_reg >= nak_retry) & (nak_retry != 16'd0);
+  wire retry_due = gap_open & retry_expiry;
 
   // COMMIT POINT AND HELD RANGE
   // Numbers from rel_reg up to commit_reg are held. run_reg is the last of
@@ -416,7 +417,9 @@ module rgl_rx_sequencer #(
       (top_dist != {SEQ_W{1'b0}}) & ~top_span[SEQ_W-1] & (top_span > {{(SEQ_W - 2) {1'b0}}, 2'd1});
   wire first_ready = ~commit_held & ~run_behind;
   wire send_top = top_ready & (range_top_reg | ~first_ready);
-  wire held_ready = active & (first_ready | top_ready) & (repeat_reg >= held_repeat);
+  wire held_taken = msg_taken & msg_valid_reg & ~msg_nak_reg;
+  wire repeat_due = held_taken ? (held_repeat <= 8'd1) : (repeat_reg >= held_repeat);
+  wire held_ready = active & (first_ready | top_ready) & repeat_due;
 
   // gbn outstanding ends once its number is held or delivered
   wire [SEQ_W-1:0] gbn_dist = gbn_seq_reg - rel_reg;
@@ -460,8 +463,8 @@ module rgl_rx_sequencer #(
       top_valid_reg <= 1'b0;
       top_gap_reg <= {SEQ_W{1'b0}};
       range_top_reg <= 1'b0;
-      retry_reg <= 16'd0;
-      repeat_reg <= 8'd0;
+      retry_reg <= 16'd1;
+      repeat_reg <= 8'hff;
       msg_valid_reg <= 1'b0;
       msg_gbn_reg <= 1'b0;
       msg_nak_reg <= 1'b0;
@@ -530,9 +533,13 @@ module rgl_rx_sequencer #(
       if (load_held) range_top_reg <= ~send_top;
 
       // timers
-      if (!gap_open || rel_step || retry_due) retry_reg <= 16'd0;
+      // Both read 1 in the cycle after their start, so each compare is true in start + limit.
+      // The repeat count starts when a flit takes a held range, as the flit sends it a fixed
+      // number of cycles later at one width, and runs one ahead, because a range is loaded a
+      // cycle before a flit can take it.
+      if (rel_step || retry_expiry) retry_reg <= 16'd1;
       else retry_reg <= retry_reg + 1'b1;
-      if (load_held) repeat_reg <= 8'd0;
+      if (held_taken) repeat_reg <= 8'd2;
       else if (repeat_reg != 8'hff) repeat_reg <= repeat_reg + 1'b1;
 
       // message register
