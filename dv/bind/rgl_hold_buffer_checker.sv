@@ -11,9 +11,11 @@ module rgl_hold_buffer_checker (
     input logic wr_park
 );
 
-  // the parked write drains every cycle, so a hold write always finds room
+  // The parked write drains every cycle, so a hold write always finds room. A reset or clear
+  // in the first cycle is sampled as well, as the disable condition has fallen by the next.
   a_parked_drains :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) dly_valid && !wr_park |=> !dly_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      dly_valid && !wr_park && rst_n && !clear |=> !dly_valid)
   else $error("parked hold write did not drain");
 
   a_read_not_parked_bank :

@@ -30,6 +30,19 @@ module rgl_rx_sequencer_checker #(
 
   localparam int SeqW = `RGL_SEQ_W;
 
+  // RESET GUARD
+  // The disable condition reads rst_n after the clock edge, so a reset of one cycle has already
+  // ended when the edge that applies it is checked, and the next check sees the reset state.
+  // A property that spans cycles therefore also takes rst_n, sampled, in its antecedent, and
+  // a $past term waits until it reaches back to a cycle after the reset. since_reset counts
+  // the cycles since the last reset or link reset, up to 2.
+  logic [1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset) since_reset <= 2'd0;
+    else if (since_reset != 2'd2) since_reset <= since_reset + 2'd1;
+  end
+
   // next number to deliver
   logic [SeqW-1:0] rp_reg;
 
@@ -137,7 +150,7 @@ module rgl_rx_sequencer_checker #(
   // MESSAGES
   a_msg_stable :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      msg_valid && !msg_taken && !link_reset |=> msg_valid && $stable(
+      msg_valid && !msg_taken && !link_reset && rst_n |=> msg_valid && $stable(
       msg
   ))
   else $error("message changed before it was taken");
@@ -149,7 +162,7 @@ module rgl_rx_sequencer_checker #(
   // DELIVERY, also proved formally at the small build
   a_delivery_shown :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      upk_deliver |-> $past(upk_valid, 2))
+      upk_deliver && since_reset == 2'd2 |-> $past(upk_valid, 2))
   else $error("flit delivered whose words were not shown");
 
   a_arrival_in_order :
