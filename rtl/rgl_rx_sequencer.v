@@ -326,13 +326,18 @@ module rgl_rx_sequencer #(
 
   // HIGHEST HELD NUMBER, DISTANCE AHEAD
   // hi_reg - rel_reg after this cycle, for each outcome of the late hold and
-  // release step
+  // release step. The four candidates are selected by and-or after the late
+  // decisions, so that synthesis does not move their adders behind them.
   wire hi_take = hold & ~seq_below_hi;
   wire [SEQ_W-1:0] hi_dist_less = hi_dist - 1'b1;
   wire [SEQ_W-1:0] seq_dist_more = seq_dist + 1'b1;
-  wire [SEQ_W-1:0] hi_raw_next = hi_take ? (rel_step ? seq_dist : seq_dist_more) :
-      (rel_step ? hi_dist_less : hi_dist);
+  wire [SEQ_W-1:0] hi_raw_next = ({SEQ_W{hi_take & rel_step}} & seq_dist) |
+      ({SEQ_W{hi_take & ~rel_step}} & seq_dist_more) |
+      ({SEQ_W{~hi_take & rel_step}} & hi_dist_less) | ({SEQ_W{~hi_take & ~rel_step}} & hi_dist);
   wire [SEQ_W:0] held_next = hold ? held_up : held_down;
+  wire none_up = held_up == {(SEQ_W + 1) {1'b0}};
+  wire none_down = held_down == {(SEQ_W + 1) {1'b0}};
+  wire none_held_next = (hold ? none_up : none_down) | hi_raw_next[SEQ_W-1];
 
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin
@@ -340,7 +345,7 @@ module rgl_rx_sequencer #(
       none_held_reg <= 1'b1;
     end else begin
       hi_raw_reg <= hi_raw_next;
-      none_held_reg <= (held_next == {(SEQ_W + 1) {1'b0}}) | hi_raw_next[SEQ_W-1];
+      none_held_reg <= none_held_next;
     end
   end
 
