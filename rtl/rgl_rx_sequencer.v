@@ -367,8 +367,7 @@ module rgl_rx_sequencer #(
   wire ptr_held = slot_valid_reg[nak_slot] & (slot_seq_reg[nak_slot] == nak_ptr_reg);
   wire nak_held = nak_ptr_behind_reg ? rel_held : ptr_held;
   wire gap_open = busy | nak_due | gbn_out_reg | gbn_pend_reg;
-  wire retry_expiry = (retry_reg >= nak_retry) & (nak_retry != 16'd0);
-  wire retry_due = gap_open & retry_expiry;
+  wire retry_due = gap_open & (retry_reg >= nak_retry) & (nak_retry != 16'd0);
 
   // COMMIT POINT AND HELD RANGE
   // Numbers from rel_reg up to commit_reg are held. run_reg is the last of
@@ -542,7 +541,7 @@ module rgl_rx_sequencer #(
       // The repeat count starts when a flit takes a held range, as the flit sends it a fixed
       // number of cycles later at one width, and runs one ahead, because a range is loaded a
       // cycle before a flit can take it.
-      if (rel_step || retry_expiry) retry_reg <= 16'd1;
+      if (!gap_open || rel_step || retry_due) retry_reg <= 16'd1;
       else retry_reg <= retry_reg + 1'b1;
       if (held_taken) repeat_reg <= 8'd2;
       else if (repeat_reg != 8'hff) repeat_reg <= repeat_reg + 1'b1;
