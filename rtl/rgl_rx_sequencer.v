@@ -65,6 +65,8 @@ module rgl_rx_sequencer #(
   reg [SEQ_W-1:0] rel_reg;  // next number to release from a slot
   reg [SEQ_W-1:0] commit_reg;  // first number neither released nor held, the ack
   reg [SLOTS-1:0] slot_valid_reg;
+  // A slot is only written with a number whose low bits are its index, so the lookups that
+  // follow a pointer compare the high bits alone.
   reg [SEQ_W-1:0] slot_seq_reg[0:SLOTS-1];
   reg [SEQ_W:0] held_reg;  // valid slots
   reg [SEQ_W-1:0] hi_reg;  // one past the highest held number
@@ -290,6 +292,8 @@ module rgl_rx_sequencer #(
   reg gbn_out_reg;
   reg [SEQ_W-1:0] gbn_seq_reg;
   reg [SEQ_W-1:0] run_reg;  // end of the run of held numbers after commit_reg
+  reg [SEQ_W-1:0] commit_probe_reg;  // commit_reg + 1
+  reg [SEQ_W-1:0] end_probe_reg;  // run_reg + 1
   reg [15:0] retry_reg;
   reg [7:0] repeat_reg;
   reg msg_valid_reg;
@@ -313,7 +317,8 @@ module rgl_rx_sequencer #(
   // outcomes of the late release step and with this cycle's hold, so the
   // release read starts from a register.
   wire [SLOT_W-1:0] rel_one_slot = rel_one[SLOT_W-1:0];
-  wire one_held = slot_valid_reg[rel_one_slot] & (slot_seq_reg[rel_one_slot] == rel_one);
+  wire one_held = slot_valid_reg[rel_one_slot] &
+      (slot_seq_reg[rel_one_slot][SEQ_W-1:SLOT_W] == rel_one[SEQ_W-1:SLOT_W]);
   wire hold_at_rel = hold & (slot == rel_slot);
   wire hold_at_one = hold & (slot == rel_one_slot);
   wire rel_held_stay = hold_at_rel ? (seq == rel_reg) : rel_held_reg;
@@ -364,7 +369,8 @@ module rgl_rx_sequencer #(
   wire nak_due = nak_ptr_now != nak_lim_now;
   // both candidates looked up in parallel, selected after the compare
   wire [SLOT_W-1:0] nak_slot = nak_ptr_reg[SLOT_W-1:0];
-  wire ptr_held = slot_valid_reg[nak_slot] & (slot_seq_reg[nak_slot] == nak_ptr_reg);
+  wire ptr_held = slot_valid_reg[nak_slot] &
+      (slot_seq_reg[nak_slot][SEQ_W-1:SLOT_W] == nak_ptr_reg[SEQ_W-1:SLOT_W]);
   wire nak_held = nak_ptr_behind_reg ? rel_held : ptr_held;
   wire gap_open = busy | nak_due | gbn_out_reg | gbn_pend_reg;
   wire retry_due = gap_open & (retry_reg >= nak_retry) & (nak_retry != 16'd0);
@@ -376,19 +382,24 @@ module rgl_rx_sequencer #(
   // stream, so both jump to the highest held number whenever the valid-slot
   // count shows that nothing, or only commit_reg, is missing below it.
   wire [SLOT_W-1:0] commit_slot = commit_reg[SLOT_W-1:0];
-  wire commit_held = slot_valid_reg[commit_slot] & (slot_seq_reg[commit_slot] == commit_reg);
+  wire commit_held = slot_valid_reg[commit_slot] &
+      (slot_seq_reg[commit_slot][SEQ_W-1:SLOT_W] == commit_reg[SEQ_W-1:SLOT_W]);
   wire [SEQ_W-1:0] run_dist = run_reg - commit_reg;
   wire run_behind = run_dist[SEQ_W-1] | (run_dist == {SEQ_W{1'b0}});
   wire [SEQ_W-1:0] run_base = run_behind ? commit_reg : run_reg;
-  // both probes looked up in parallel, selected after the compare
-  wire [SEQ_W-1:0] commit_probe = commit_reg + 1'b1;
-  wire [SEQ_W-1:0] end_probe = run_reg + 1'b1;
+  // Both probes are looked up in parallel and selected after the compare. They are kept in
+  // registers one ahead of their pointers, so that no add comes before the slot lookups.
+  wire [SEQ_W-1:0] commit_probe = commit_probe_reg;
+  wire [SEQ_W-1:0] end_probe = end_probe_reg;
+  wire [SEQ_W-1:0] commit_probe_one = commit_probe_reg + 1'b1;
+  wire [SEQ_W-1:0] end_probe_one = end_probe_reg + 1'b1;
+  wire [SEQ_W-1:0] hi_one = hi_reg + 1'b1;
   wire [SLOT_W-1:0] commit_probe_slot = commit_probe[SLOT_W-1:0];
   wire [SLOT_W-1:0] end_probe_slot = end_probe[SLOT_W-1:0];
   wire commit_probe_held = slot_valid_reg[commit_probe_slot] &
-      (slot_seq_reg[commit_probe_slot] == commit_probe);
+      (slot_seq_reg[commit_probe_slot][SEQ_W-1:SLOT_W] == commit_probe[SEQ_W-1:SLOT_W]);
   wire end_probe_held = slot_valid_reg[end_probe_slot] &
-      (slot_seq_reg[end_probe_slot] == end_probe);
+      (slot_seq_reg[end_probe_slot][SEQ_W-1:SLOT_W] == end_probe[SEQ_W-1:SLOT_W]);
   wire [SEQ_W-1:0] run_probe = run_behind ? commit_probe : end_probe;
   wire run_more = run_behind ? commit_probe_held : end_probe_held;
 
@@ -399,14 +410,33 @@ module rgl_rx_sequencer #(
 
   reg [SEQ_W-1:0] commit_next;
   reg [SEQ_W-1:0] run_next;
+  reg [SEQ_W-1:0] commit_probe_next;
+  reg [SEQ_W-1:0] end_probe_next;
 
   always @(*) begin
-    if (count_all) commit_next = hi_reg;
-    else if (commit_held) commit_next = run_behind ? commit_probe : end_probe;
-    else if (deliver_now) commit_next = commit_probe;
-    else commit_next = commit_reg;
-    if (count_but_one && !commit_held) run_next = hi_last;
-    else run_next = run_more ? run_probe : run_base;
+    if (count_all) begin
+      commit_next = hi_reg;
+      commit_probe_next = hi_one;
+    end else if (commit_held) begin
+      commit_next = run_behind ? commit_probe : end_probe;
+      commit_probe_next = run_behind ? commit_probe_one : end_probe_one;
+    end else if (deliver_now) begin
+      commit_next = commit_probe;
+      commit_probe_next = commit_probe_one;
+    end else begin
+      commit_next = commit_reg;
+      commit_probe_next = commit_probe;
+    end
+    if (count_but_one && !commit_held) begin
+      run_next = hi_last;
+      end_probe_next = hi_reg;
+    end else if (run_more) begin
+      run_next = run_probe;
+      end_probe_next = run_behind ? commit_probe_one : end_probe_one;
+    end else begin
+      run_next = run_base;
+      end_probe_next = run_behind ? commit_probe : end_probe;
+    end
   end
 
   // The second range runs from the highest missing number to the highest
@@ -464,6 +494,8 @@ module rgl_rx_sequencer #(
       gbn_out_reg <= 1'b0;
       gbn_seq_reg <= {SEQ_W{1'b0}};
       run_reg <= {SEQ_W{1'b0}};
+      commit_probe_reg <= {{(SEQ_W - 1) {1'b0}}, 1'b1};
+      end_probe_reg <= {{(SEQ_W - 1) {1'b0}}, 1'b1};
       top_valid_reg <= 1'b0;
       top_gap_reg <= {SEQ_W{1'b0}};
       range_top_reg <= 1'b0;
@@ -476,6 +508,7 @@ module rgl_rx_sequencer #(
       // pointers
       rel_reg <= rel_next;
       commit_reg <= commit_next;
+      commit_probe_reg <= commit_probe_next;
 
       // slots
       if (rd_issue) slot_valid_reg[rel_slot] <= 1'b0;
@@ -528,6 +561,7 @@ module rgl_rx_sequencer #(
 
       // held-range runs
       run_reg <= run_next;
+      end_probe_reg <= end_probe_next;
       if (hold && seq_less(hi_dist, seq_dist)) begin
         top_valid_reg <= 1'b1;
         top_gap_reg   <= seq - 1'b1;

@@ -20,6 +20,9 @@ module rgl_rx_sequencer_checker #(
     input logic                  upk_valid,
     input logic [`RGL_SEQ_W-1:0] seq,
     input logic [`RGL_SEQ_W-1:0] commit_reg,
+    input logic [`RGL_SEQ_W-1:0] commit_probe_reg,
+    input logic [`RGL_SEQ_W-1:0] run_reg,
+    input logic [`RGL_SEQ_W-1:0] end_probe_reg,
     input logic [`RGL_SEQ_W-1:0] held_lo,
     input logic [`RGL_SEQ_W-1:0] held_hi,
     input logic                  load_held,
@@ -133,6 +136,12 @@ module rgl_rx_sequencer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) SeqW'(commit_reg - rel_reg) <= SeqW'(SLOTS))
   else $error("commit point %0d is beyond the hold slots from %0d", commit_reg, rel_reg);
 
+  a_probes_one_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_probe_reg == SeqW'(commit_reg + 1'b1) && end_probe_reg == SeqW'(run_reg + 1'b1))
+  else $error("probe registers %0d and %0d are not one ahead of %0d and %0d",
+              commit_probe_reg, end_probe_reg, commit_reg, run_reg);
+
   a_commit_held :
   assert property (@(posedge clk) disable iff (!rst_n) commit_gap == '0)
   else $error("number before the commit point %0d is not held", commit_reg);
@@ -192,6 +201,9 @@ bind rgl_rx_sequencer rgl_rx_sequencer_checker #(
     .upk_valid     (upk_valid),
     .seq           (seq),
     .commit_reg    (commit_reg),
+    .commit_probe_reg(commit_probe_reg),
+    .run_reg       (run_reg),
+    .end_probe_reg (end_probe_reg),
     .held_lo       (held_msg[`RGL_HELD_MISSING]),
     .held_hi       (held_msg[`RGL_HELD_HIGH]),
     .load_held     (load_held),
