@@ -362,9 +362,18 @@ begin
     endif;
   endwhile;
 
-  -- go-back-N, one pointer step per slot
+  -- go-back-N: the pointer passes freed numbers without spending the slot,
+  -- and a go-back-N with nothing left to resend ends and gives the slot away
   if !done & gbn_on then
-    if stored(gbn_ptr) then
+    while gbn_on & !stored(gbn_ptr) do
+      if gbn_ptr = next then
+        gbn_on := false;
+        undefine gbn_ptr;
+      else
+        gbn_ptr := addt(gbn_ptr, 1);
+      endif;
+    endwhile;
+    if gbn_on then
       t2.kind := K_GBN;
       t2.tag := gbn_ptr;
       t2.side := in_side(gbn_ptr);
@@ -372,11 +381,11 @@ begin
         t2.src := side_entry(gbn_ptr);
       endif;
       done := true;
-    endif;
-    gbn_ptr := addt(gbn_ptr, 1);
-    if gbn_ptr = next then
-      gbn_on := false;
-      undefine gbn_ptr;
+      gbn_ptr := addt(gbn_ptr, 1);
+      if gbn_ptr = next then
+        gbn_on := false;
+        undefine gbn_ptr;
+      endif;
     endif;
   endif;
 
@@ -403,6 +412,12 @@ begin
           free_flit(addt(base, j));
         endif;
       endfor;
+      -- a go-back-N that the ack passes resumes at the oldest unacknowledged
+      if gbn_on then
+        if dtag(gbn_ptr, base) <= k then
+          gbn_ptr := addt(base, k + 1);
+        endif;
+      endif;
       base := addt(base, k + 1);
     endif;
   case E_HELD:
@@ -417,7 +432,8 @@ begin
     endif;
   case E_SEL:
     t := addt(base, k);
-    if k < dtag(sent, base) & qn < QLEN then
+    -- a flit freed by a held range is not unacknowledged, so its nak is ignored
+    if k < dtag(sent, base) & stored(t) & qn < QLEN then
       present := false;
       for i: 0..QLEN-1 do
         if i < qn then
@@ -432,7 +448,7 @@ begin
       endif;
     endif;
   case E_GBN:
-    if k < dtag(sent, base) then
+    if k < dtag(sent, base) & stored(addt(base, k)) then
       if !gbn_on then
         gbn_on := true;
         gbn_ptr := addt(base, k);
