@@ -151,8 +151,14 @@ module rgl_replay #(
   wire ack_ok = lp_use & ~seq_less(span, ack_ahead);
   wire ack_progress = ack_ok & (lp_ack != base_reg);
   wire [SEQ_W-1:0] nak_dist = seq_minus(nak_seq, base_reg);
-  // the flit's own ack is applied first, so a nak below it is ignored
-  wire nak_inside = seq_less(nak_dist, span) & ~(ack_ok & seq_before(nak_seq, lp_ack));
+  // A nak counts only for a stored flit, since a held range may have freed the
+  // number inside the span. The flit's own ack is applied first, so a nak below it is
+  // ignored too.
+  wire nak_in_row = row_valid_reg[nak_seq[ROW_W-1:0]] &
+      (row_seq_reg[nak_seq[ROW_W-1:0]] == nak_seq);
+  wire nak_in_side = (side_valid_reg[0] & (side_seq_reg[0] == nak_seq)) |
+      (side_valid_reg[1] & (side_seq_reg[1] == nak_seq));
+  wire nak_inside = (nak_in_row | nak_in_side) & ~(ack_ok & seq_before(nak_seq, lp_ack));
   wire [SEQ_W-1:0] held_low_dist = seq_minus(held_missing, base_reg);
   wire [SEQ_W-1:0] held_high_dist = seq_minus(held_high, base_reg);
   wire held_ok = msg_held & seq_less(held_high_dist, span) & seq_less(held_low_dist, held_high_dist);
@@ -298,6 +304,8 @@ module rgl_replay #(
   // the push lands at the head when it finds the queue empty after the pop
   wire push_at_head = queue_push & (queue_count_reg[QUEUE_W-1:0] == {{(QUEUE_W - 1) {1'b0}}, queue_pop});
   wire [QUEUE_W-1:0] queue_head_one = queue_head_reg + 1'b1;
+  wire [QUEUE_W:0] queue_count_more = queue_count_reg + 1'b1;
+  wire [QUEUE_W:0] queue_count_less = queue_count_reg - 1'b1;
 
   // CONTROL STATE
   integer i;
@@ -338,8 +346,9 @@ module rgl_replay #(
 
       // selective queue
       if (queue_pop) queue_head_reg <= queue_head_reg + 1'b1;
-      queue_count_reg <= queue_count_reg + {{QUEUE_W{1'b0}}, queue_push} -
-          {{QUEUE_W{1'b0}}, queue_pop};
+      // both counts are formed ahead, so the late push only selects
+      if (queue_push && !queue_pop) queue_count_reg <= queue_count_more;
+      else if (queue_pop && !queue_push) queue_count_reg <= queue_count_less;
 
       // go-back-N
       if (gbn_start) begin
