@@ -162,6 +162,8 @@ module rgl_replay #(
   wire [SEQ_W-1:0] held_low_dist = seq_minus(held_missing, base_reg);
   wire [SEQ_W-1:0] held_high_dist = seq_minus(held_high, base_reg);
   wire held_ok = msg_held & seq_less(held_high_dist, span) & seq_less(held_low_dist, held_high_dist);
+  // the oldest unacknowledged flit once the ack of the same flit has been applied
+  wire held_at_base = ack_ok ? (held_missing == lp_ack) : (held_low_dist == {SEQ_W{1'b0}});
 
   // FREE MASKS
   // Every row compares its own number with the ack and the held range, so a
@@ -297,7 +299,7 @@ module rgl_replay #(
     end
   end
 
-  wire held_resend = held_ok & (held_low_dist == {SEQ_W{1'b0}}) & ~held_in_side & ~held_queued;
+  wire held_resend = held_ok & held_at_base & ~held_in_side & ~held_queued;
   wire queue_push = ((msg_sel & nak_inside) | held_resend) & ~queue_full;
   wire queue_pop = decide & active & queue_any;
   wire [SEQ_W-1:0] queue_in = msg_sel ? nak_seq : held_missing;

@@ -266,10 +266,10 @@ module rgl_replay_checker #(
   wire [SeqW-1:0] nak_dist = SeqW'(nak_seq - base_reg);
   wire nak_taken = nak_sel && nak_dist < span && !held_acked[nak_seq] &&
       !(ack_dist <= span && nak_dist < ack_dist) && queue_count_reg < 5'(NakSlots);
-  // a held range that queues the resend of the oldest flit counts as its nak
+  // a held range that queues the resend of the oldest flit counts as its nak,
+  // which names the oldest flit that its own ack leaves
   wire [SeqW-1:0] missing_seq = lp_msg[`RGL_HELD_MISSING];
-  wire held_taken = held_resend && !held_acked[missing_seq] && !(ack_dist <= span && ack_dist != 0)
-      && queue_count_reg < 5'(NakSlots);
+  wire held_taken = held_resend && !held_acked[missing_seq] && queue_count_reg < 5'(NakSlots);
   wire [SeqW-1:0] taken_seq = nak_taken ? nak_seq : missing_seq;
 
   logic [Trackers-1:0] track_valid;
