@@ -125,6 +125,32 @@ held range costs no row lookup. A resend decided from the queue copies its
 row to a free side entry in T3, and from then on held ranges naming that
 flit find it there.
 
+The go-back-N keeps a pointer, and each slot it takes resends the first
+stored flit (row or side entry) at or after the pointer. A search finds that
+flit in one cycle from the row-valid flops and the top bits of each row's
+number. A stored number *n* sets spot ((*n* − *p*) mod 1024) + the row of
+*p*, where *p* is the pointer, and only while *n* − *p* is below 512, so
+numbers behind the pointer set none. For a row this is window *k* · rows +
+*r*, with *k* taken from the top bits of the row's own number, which also
+tells which of the numbers that share the row it holds. Side entries use the
+same formula. The lowest spot set is the nearest stored number, and no row
+is walked. The decision uses only the found bit, an OR of the spots. The
+number, ready later in the cycle, goes to T2 and moves the pointer onto it
+with a bit that marks it as resent, so no increment follows the search. A
+go-back-N nak that names that flit in the same cycle clears the bit one cycle
+later, by a compare of registers.
+
+The search reads the registered rows, so an ack or held range that took
+effect in the cycle before is already seen, and a freed run costs no slot.
+An ack that passes a waiting pointer takes it along. A decision that finds
+no stored flit ends the go-back-N and gives the slot to new data, so a flit
+sent after the go-back-N has ended is never resent by it. A flit becomes
+stored when its row is written, in T2 of its slot's last share, so a search
+in that cycle does not see it yet, and neither does a nak. A nak counts only
+for a stored flit, and a go-back-N nak restarts a running go-back-N only if
+it names a number older than the pointer, or the flit that the same cycle
+resends.
+
 In T3 the replay unit presents ``rp_out_valid`` and ``rp_out_share`` for the
 share, ``rp_out_resend`` (words, count, CRC and parity terms come from the
 row read), ``rp_out_payload`` (the flit is sequenced) and ``rp_out_seq``. The

@@ -70,6 +70,13 @@ module rgl_replay #(
   localparam SMALL = (LANES >= 16) ? 0 : 1;
   localparam BEATS = `RGL_BEATS;
   localparam BEAT_ROW_W = ROW_W + `RGL_BEAT_W;
+  // A number is its row plus HIGH_W bits above it. A search from a start looks at
+  // the rows in WINDOWS windows of ROWS numbers, because the span is below half the
+  // sequence space.
+  localparam HIGH_W = SEQ_W - ROW_W;
+  localparam WINDOWS = `RGL_SEQ_HALF / ROWS + 1;
+  localparam SPOTS = WINDOWS * ROWS;
+  localparam SPOT_W = SEQ_W;
 
   localparam [1:0] KIND_NOP = 2'd0;
   localparam [1:0] KIND_NEW = 2'd1;
@@ -79,6 +86,73 @@ module rgl_replay #(
   wire active = link_state == `RGL_LINK_ACTIVE;
 
   `include "rgl_seq.vh"
+
+  // First stored number from start on (after it, with past), below a found bit and
+  // a bit for each side entry that holds it. A number stored in row r (or in the
+  // side store) lies ahead of start by window * ROWS + r - the row of start, so spot
+  // window * ROWS + r orders every candidate by its distance, and the lowest spot
+  // set is the answer.
+  function [SEQ_W+SIDE:0] find_stored;
+    input [SEQ_W-1:0] start;
+    input past;
+    input [ROWS-1:0] valid;
+    input [ROWS*HIGH_W-1:0] high;
+    input [SIDE-1:0] side_valid;
+    input [SIDE*SEQ_W-1:0] side_seq;
+    reg [SPOTS-1:0] spots;
+    reg [SPOTS-1:0] side_spots[0:SIDE-1];
+    reg [SIDE-1:0] side_found;
+    reg [SPOTS-1:0] lower;
+    reg [SPOTS-1:0] first;
+    reg [HIGH_W-1:0] target;
+    reg [HIGH_W-1:0] high_found;
+    reg [SEQ_W-1:0] entry_dist;
+    reg [SPOT_W-1:0] spot;
+    integer row;
+    integer window;
+    integer entry;
+    integer step;
+    integer k;
+    begin
+      spots = {SPOTS{1'b0}};
+      for (window = 0; window < WINDOWS; window = window + 1) begin
+        target = start[SEQ_W-1:ROW_W] + window[HIGH_W-1:0];
+        for (row = 0; row < ROWS; row = row + 1) begin
+          spots[window*ROWS+row] = valid[row] & (high[row*HIGH_W+:HIGH_W] == target) &
+              ~((window == 0) && (row[ROW_W-1:0] < start[ROW_W-1:0])) &
+              ~((window == 0) && past && (row[ROW_W-1:0] == start[ROW_W-1:0])) &
+              ~((window == WINDOWS - 1) && (row[ROW_W-1:0] >= start[ROW_W-1:0]));
+        end
+      end
+      for (entry = 0; entry < SIDE; entry = entry + 1) begin
+        entry_dist = side_seq[entry*SEQ_W+:SEQ_W] - start;
+        spot = entry_dist + {{(SPOT_W - ROW_W) {1'b0}}, start[ROW_W-1:0]};
+        side_spots[entry] = {SPOTS{1'b0}};
+        if (side_valid[entry] && !entry_dist[SEQ_W-1] && !(past && entry_dist == {SEQ_W{1'b0}}))
+          side_spots[entry][spot] = 1'b1;
+        spots = spots | side_spots[entry];
+      end
+
+      // lowest spot set, by a prefix OR
+      lower = spots << 1;
+      for (step = 1; step < SPOTS; step = step * 2) lower = lower | (lower << step);
+      first = spots & ~lower;
+      spot  = {SPOT_W{1'b0}};
+      for (k = 0; k < SPOTS; k = k + 1) begin
+        if (first[k]) spot = spot | k[SPOT_W-1:0];
+      end
+      // the top bits are the window's, selected rather than added
+      high_found = {HIGH_W{1'b0}};
+      for (window = 0; window < WINDOWS; window = window + 1) begin
+        target = start[SEQ_W-1:ROW_W] + window[HIGH_W-1:0];
+        if (|first[window*ROWS+:ROWS]) high_found = high_found | target;
+      end
+      for (entry = 0; entry < SIDE; entry = entry + 1) begin
+        side_found[entry] = |(first & side_spots[entry]);
+      end
+      find_stored = {side_found, |spots, high_found, spot[ROW_W-1:0]};
+    end
+  endfunction
 
   // STATE
   reg [ROWS-1:0] row_valid_reg;
@@ -94,7 +168,10 @@ module rgl_replay #(
   reg [QUEUE_W:0] queue_count_reg;
 
   reg gbn_on_reg;
-  reg [SEQ_W-1:0] gbn_ptr_reg;
+  reg [SEQ_W-1:0] gbn_ptr_reg;  // the go-back-N resends the first stored flit from here
+  reg gbn_past_reg;  // or after here, once the flit at the pointer is resent
+  reg gbn_fix_reg;  // a go-back-N nak came with the last resend
+  reg [SEQ_W-1:0] gbn_fix_seq_reg;  // and named this number
 
   reg [15:0] timer_reg;
   reg [7:0] expiries_reg;
@@ -150,7 +227,6 @@ module rgl_replay #(
   wire [SEQ_W-1:0] ack_ahead = seq_minus(next_reg, lp_ack);
   wire ack_ok = lp_use & ~seq_less(span, ack_ahead);
   wire ack_progress = ack_ok & (lp_ack != base_reg);
-  wire [SEQ_W-1:0] nak_dist = seq_minus(nak_seq, base_reg);
   // A nak counts only for a stored flit, since a held range may have freed the
   // number inside the span. The flit's own ack is applied first, so a nak below it is
   // ignored too.
@@ -203,24 +279,28 @@ module rgl_replay #(
   wire [SEQ_W-1:0] head_dist = seq_minus(queue_head_seq, base_reg);
   wire head_free = (ack_ok & seq_before(queue_head_seq, lp_ack)) |
       (held_ok & seq_less(held_low_dist, head_dist) & ~seq_less(held_high_dist, head_dist));
-  // an ack can pass the go-back-N pointer, which then resumes at the oldest
-  // unacknowledged flit
-  wire [SEQ_W-1:0] gbn_raw_dist = seq_minus(gbn_ptr_reg, base_reg);
-  wire gbn_behind = seq_before(gbn_ptr_reg, base_reg);
-  wire [SEQ_W-1:0] gbn_eff = gbn_behind ? base_reg : gbn_ptr_reg;
-  // both candidates looked up in parallel, selected after the subtract
-  wire ptr_in_side0 = side_valid_reg[0] & (side_seq_reg[0] == gbn_ptr_reg);
-  wire ptr_in_side1 = side_valid_reg[1] & (side_seq_reg[1] == gbn_ptr_reg);
-  wire ptr_in_row = row_valid_reg[gbn_ptr_reg[ROW_W-1:0]] &
-      (row_seq_reg[gbn_ptr_reg[ROW_W-1:0]] == gbn_ptr_reg);
-  wire base_in_side0 = side_valid_reg[0] & (side_seq_reg[0] == base_reg);
-  wire base_in_side1 = side_valid_reg[1] & (side_seq_reg[1] == base_reg);
-  wire base_in_row = row_valid_reg[base_reg[ROW_W-1:0]] &
-      (row_seq_reg[base_reg[ROW_W-1:0]] == base_reg);
-  wire gbn_in_side0 = gbn_behind ? base_in_side0 : ptr_in_side0;
-  wire gbn_in_side1 = gbn_behind ? base_in_side1 : ptr_in_side1;
-  wire gbn_in_row = gbn_behind ? base_in_row : ptr_in_row;
-  wire gbn_stored = gbn_in_row | gbn_in_side0 | gbn_in_side1;
+  // GO-BACK-N SEARCH
+  // The flit that the go-back-N resends is the first stored one from the pointer,
+  // found from the registered rows, so flits freed or written up to the last cycle
+  // count. The decision needs only the found bit, and the number is ready for T2.
+  reg [ROWS*HIGH_W-1:0] row_high;
+  integer h;
+
+  always @(*) begin
+    for (h = 0; h < ROWS; h = h + 1) row_high[h*HIGH_W+:HIGH_W] = row_seq_reg[h][SEQ_W-1:ROW_W];
+  end
+
+  wire [SIDE*SEQ_W-1:0] side_seq_all = {side_seq_reg[1], side_seq_reg[0]};
+  // A go-back-N nak that names the flit resent in the same cycle moves the position
+  // back onto it. The compare is made here, a cycle later, on registers.
+  wire gbn_past = gbn_past_reg & ~(gbn_fix_reg & (gbn_fix_seq_reg == gbn_ptr_reg));
+  wire [SEQ_W+SIDE:0] gbn_found = find_stored(
+      gbn_ptr_reg, gbn_past, row_valid_reg, row_high, side_valid_reg, side_seq_all
+  );
+  wire gbn_in_side1 = gbn_found[SEQ_W+2];
+  wire gbn_in_side0 = gbn_found[SEQ_W+1];
+  wire gbn_stored = gbn_found[SEQ_W];
+  wire [SEQ_W-1:0] gbn_eff = gbn_found[SEQ_W-1:0];
 
   // T2 WRITE
   wire t2_write = t2_valid_reg & (t2_kind_reg == KIND_NEW) & pk_share_valid & pk_flit_done &
@@ -254,15 +334,11 @@ module rgl_replay #(
   assign slot_new = tx_run & (slot_kind == KIND_NEW) & active & ~slot_stale;
   assign row_free = row_free_reg;
 
-  // GO-BACK-N POINTER, one step per slot
-  wire gbn_step = decide & active & ~pick_sel & gbn_on_reg;
-  wire [SEQ_W-1:0] ptr_one = gbn_ptr_reg + 1'b1;
-  wire [SEQ_W-1:0] base_one = base_reg + 1'b1;
-  wire [SEQ_W-1:0] gbn_after = gbn_behind ? base_one : ptr_one;
-  // the pointer's end tests for both outcomes of the late row write
-  wire gbn_at_next = gbn_behind ? (base_reg == next_reg) : (gbn_ptr_reg == next_reg);
-  wire gbn_end_stay = gbn_behind ? (base_one == next_reg) : (ptr_one == next_reg);
-  wire gbn_end = t2_write ? gbn_at_next : gbn_end_stay;
+  // GO-BACK-N STEP
+  // A decision that finds nothing left to resend ends the go-back-N and gives
+  // the slot to new data.
+  wire gbn_step = decide & pick_gbn;
+  wire gbn_done = decide & active & ~pick_sel & gbn_on_reg & ~gbn_stored;
 
   // REPLAY TIMER
   wire timer_run = active & (span != {SEQ_W{1'b0}});
@@ -272,11 +348,29 @@ module rgl_replay #(
   wire retrain_resume = phy_ready & ~phy_ready_reg & active & (span != {SEQ_W{1'b0}});
   wire gbn_start_nak = msg_gbn & nak_inside;
   wire gbn_start = timer_expire | retrain_resume | gbn_start_nak;
-  wire [SEQ_W-1:0] gbn_start_seq = gbn_start_nak & ~timer_expire & ~retrain_resume ? nak_seq : base_reg;
-  // A nak moves a running go-back-N back only to an older number. Both distances are from
-  // base_reg, so that of the running pointer is the raw one or zero.
-  wire gbn_nak_older = ~gbn_behind & seq_less(nak_dist, gbn_raw_dist);
+  // A nak moves a running go-back-N back only to a number older than its position:
+  // the pointer (one past it with gbn_past), or an ack that passed it, and the
+  // number after the flit resent in this cycle. A nak counts only for a stored flit,
+  // and none is stored between the pointer and the flit found, so a nak older than
+  // the number after that flit is older than the position or is that flit. The
+  // second case is left to gbn_fix_reg.
+  wire gbn_behind = seq_before(gbn_ptr_reg, base_reg);
+  wire gbn_nak_older = ~gbn_behind &
+      (seq_before(nak_seq, gbn_ptr_reg) | (gbn_past & (nak_seq == gbn_ptr_reg)));
   wire gbn_restart = ~gbn_on_reg | gbn_nak_older | timer_expire | retrain_resume;
+  wire restart_now = gbn_start & gbn_restart;
+
+  // The pointer moves to a resent flit and past it. On a restart, or while it
+  // waits, an ack that passes it takes it along, which keeps every stored number
+  // within half the sequence space after it. A nak is never below its flit's ack.
+  wire start_at_nak = gbn_start_nak & ~timer_expire & ~retrain_resume;
+  wire [SEQ_W-1:0] ptr_start = start_at_nak ? nak_seq : ack_progress ? lp_ack : base_reg;
+  wire ptr_acked = ack_ok & seq_before(gbn_ptr_reg, lp_ack);
+  wire [SEQ_W-1:0] ptr_hold = ptr_acked ? lp_ack : gbn_ptr_reg;
+  wire ptr_to_resent = gbn_step & ~restart_now;
+  wire [SEQ_W-1:0] ptr_next = ptr_to_resent ? gbn_eff : restart_now ? ptr_start : ptr_hold;
+  wire past_next = ptr_to_resent | (~restart_now & ~ptr_acked & gbn_past);
+  wire fix_next = ptr_to_resent & gbn_start_nak;
 
   // SELECTIVE QUEUE PUSH AND POP
   wire queue_full = queue_count_reg[QUEUE_W];
@@ -322,6 +416,8 @@ module rgl_replay #(
       queue_count_reg <= {(QUEUE_W + 1) {1'b0}};
       gbn_on_reg <= 1'b0;
       gbn_ptr_reg <= {SEQ_W{1'b0}};
+      gbn_past_reg <= 1'b0;
+      gbn_fix_reg <= 1'b0;
       timer_reg <= 16'd0;
       expiries_reg <= 8'd0;
       row_free_reg <= 1'b0;
@@ -353,15 +449,11 @@ module rgl_replay #(
       else if (queue_pop && !queue_push) queue_count_reg <= queue_count_less;
 
       // go-back-N
-      if (gbn_start) begin
-        if (gbn_restart) gbn_ptr_reg <= gbn_start_seq;
-        gbn_on_reg <= 1'b1;
-      end else if (gbn_step) begin
-        gbn_ptr_reg <= gbn_after;
-        if (gbn_end) gbn_on_reg <= 1'b0;
-      end else if (gbn_on_reg && gbn_at_next) begin
-        gbn_on_reg <= 1'b0;
-      end
+      if (gbn_start) gbn_on_reg <= 1'b1;
+      else if (gbn_done) gbn_on_reg <= 1'b0;
+      gbn_ptr_reg <= ptr_next;
+      gbn_past_reg <= past_next;
+      gbn_fix_reg <= fix_next;
 
       // timer and expiry count
       if (!timer_run || ack_progress || timer_expire) timer_reg <= 16'd0;
@@ -397,6 +489,7 @@ module rgl_replay #(
 
   // ROW NUMBERS, SIDE NUMBERS AND QUEUE ENTRIES
   always @(posedge clk) begin
+    gbn_fix_seq_reg <= nak_seq;
     if (t2_write) row_seq_reg[next_reg[ROW_W-1:0]] <= next_reg;
     if (decide && sel_copy) side_seq_reg[sel_copy_index] <= queue_head_seq;
     if (queue_push) queue_reg[queue_tail] <= queue_in;
