@@ -151,6 +151,12 @@ for a stored flit, and a go-back-N nak restarts a running go-back-N only if
 it names a number older than the pointer, or the flit that the same cycle
 resends.
 
+The replay timer starts when a new flit is written while none is
+unacknowledged, loaded with the cycles since the slot's first share cycle (or
+since a later ack progress), so it counts from that share cycle at every
+width. Its compares with ``REPLAY_TIMER`` are made a cycle ahead and
+registered, one for each way the timer can change.
+
 In T3 the replay unit presents ``rp_out_valid`` and ``rp_out_share`` for the
 share, ``rp_out_resend`` (words, count, CRC and parity terms come from the
 row read), ``rp_out_payload`` (the flit is sequenced) and ``rp_out_seq``. The

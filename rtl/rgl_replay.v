@@ -174,6 +174,11 @@ module rgl_replay #(
   reg [SEQ_W-1:0] gbn_fix_seq_reg;  // and named this number
 
   reg [15:0] timer_reg;
+  reg [4:0] slot_age_reg;  // cycles since the last slot decision or ack progress
+  reg timer_loaded_reg;  // the timer was loaded, cleared or counted last
+  reg timer_cleared_reg;
+  reg due_load_reg;  // timer_reg + 1 reaches REPLAY_TIMER after a load
+  reg due_count_reg;  // and after a count
   reg [7:0] expiries_reg;
   reg phy_ready_reg;
   reg row_free_reg;
@@ -341,9 +346,22 @@ module rgl_replay #(
   wire gbn_done = decide & active & ~pick_sel & gbn_on_reg & ~gbn_stored;
 
   // REPLAY TIMER
+  // A new flit written while none is unacknowledged starts the timer at its
+  // slot's first share cycle, which is slot_age_reg cycles back, or at the last ack
+  // progress if that came later.
   wire timer_run = active & (span != {SEQ_W{1'b0}});
-  wire timer_expire = timer_run & ~ack_progress & (timer_reg >= replay_timer) &
+  wire timer_load = t2_write & (span == {SEQ_W{1'b0}});
+  // The compares are made a cycle ahead, one for each way the timer can change, and
+  // each is registered apart so that no late select comes before a compare.
+  wire due_clear = replay_timer[15:1] == 15'd0;
+  wire timer_due = timer_loaded_reg ? due_load_reg : timer_cleared_reg ? due_clear : due_count_reg;
+  wire timer_expire = timer_run & ~ack_progress & timer_due &
       (replay_timer != 16'd0);
+  wire timer_clear = ~timer_run | ack_progress | timer_expire;
+  wire [16:0] timer_two = {1'b0, timer_reg} + 17'd2;
+  wire [16:0] age_one = {12'd0, slot_age_reg} + 17'd1;
+  wire due_load = age_one >= {1'b0, replay_timer};
+  wire due_count = timer_two >= {1'b0, replay_timer};
   wire limit_hit = timer_expire & ((expiries_reg + 1'b1) >= replay_limit) & (replay_limit != 8'd0);
   wire retrain_resume = phy_ready & ~phy_ready_reg & active & (span != {SEQ_W{1'b0}});
   wire gbn_start_nak = msg_gbn & nak_inside;
@@ -419,6 +437,11 @@ module rgl_replay #(
       gbn_past_reg <= 1'b0;
       gbn_fix_reg <= 1'b0;
       timer_reg <= 16'd0;
+      slot_age_reg <= 5'd0;
+      timer_loaded_reg <= 1'b0;
+      timer_cleared_reg <= 1'b1;
+      due_load_reg <= 1'b0;
+      due_count_reg <= 1'b0;
       expiries_reg <= 8'd0;
       row_free_reg <= 1'b0;
     end else begin
@@ -456,8 +479,15 @@ module rgl_replay #(
       gbn_fix_reg <= fix_next;
 
       // timer and expiry count
-      if (!timer_run || ack_progress || timer_expire) timer_reg <= 16'd0;
+      if (decide || ack_progress) slot_age_reg <= 5'd1;
+      else if (slot_age_reg != 5'd31) slot_age_reg <= slot_age_reg + 1'b1;
+      if (timer_load) timer_reg <= {11'd0, slot_age_reg};
+      else if (timer_clear) timer_reg <= 16'd0;
       else timer_reg <= timer_reg + 1'b1;
+      timer_loaded_reg <= timer_load;
+      timer_cleared_reg <= ~timer_load & timer_clear;
+      due_load_reg <= due_load;
+      due_count_reg <= due_count;
       if (ack_progress || limit_hit) expiries_reg <= 8'd0;
       else if (timer_expire) expiries_reg <= expiries_reg + 1'b1;
 
