@@ -719,7 +719,6 @@ module rgl_replay #(
   reg ev_gbn_reg;
   reg ev_nak_reg;
   reg ev_ignored_reg;
-  reg ev_expiry_reg;
   reg ev_retrain_reg;
 
   always @(posedge clk) begin
@@ -728,14 +727,12 @@ module rgl_replay #(
       ev_gbn_reg <= 1'b0;
       ev_nak_reg <= 1'b0;
       ev_ignored_reg <= 1'b0;
-      ev_expiry_reg <= 1'b0;
       ev_retrain_reg <= 1'b0;
     end else begin
       ev_sel_reg <= decide & pick_sel;
       ev_gbn_reg <= decide & pick_gbn;
       ev_nak_reg <= msg_nak;
       ev_ignored_reg <= msg_nak & ~nak_inside;
-      ev_expiry_reg <= timer_expire;
       ev_retrain_reg <= limit_hit;
     end
   end
@@ -745,7 +742,8 @@ module rgl_replay #(
   assign ev_gbn_resend = ev_gbn_reg;
   assign ev_nak_received = ev_nak_reg;
   assign ev_nak_ignored = ev_ignored_reg;
-  assign ev_timer_expiry = ev_expiry_reg;
+  // the expiry is counted in its own cycle, so the counter reads it from the next
+  assign ev_timer_expiry = timer_expire;
   assign ev_retrain = ev_retrain_reg;
 
   // The sequence number of a received flit belongs to the sequencer, and the
