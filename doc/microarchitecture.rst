@@ -157,6 +157,10 @@ since a later ack progress), so it counts from that share cycle at every
 width. Its compares with ``REPLAY_TIMER`` are made a cycle ahead and
 registered, one for each way the timer can change.
 
+Resends are counted in T3 of the link-payload share, with the transmitter's
+flit count, so a slot that a link exit turns into an init flit counts as
+neither.
+
 In T3 the replay unit presents ``rp_out_valid`` and ``rp_out_share`` for the
 share, ``rp_out_resend`` (words, count, CRC and parity terms come from the
 row read), ``rp_out_payload`` (the flit is sequenced) and ``rp_out_seq``. The

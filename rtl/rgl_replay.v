@@ -204,6 +204,7 @@ module rgl_replay #(
   reg t3_copy_reg;
   reg t3_copy_index_reg;
   reg t3_payload_reg;
+  reg t3_last_reg;  // T2 held the slot's last share
 
   reg [1:0] slot_kind_reg;  // kind of the running slot, for later shares
   reg slot_stale_reg;  // running slot framed before a link reset
@@ -581,8 +582,10 @@ module rgl_replay #(
       t3_copy_reg <= 1'b0;
       t3_side_reg <= 1'b0;
       t3_payload_reg <= 1'b0;
+      t3_last_reg <= 1'b0;
     end else begin
       t3_valid_reg <= t2_valid_reg;
+      t3_last_reg  <= pk_share_valid & pk_flit_done;
       t3_first_reg <= t2_first_reg;
       t3_kind_reg  <= t2_kind_reg;
       t3_copy_reg  <= ~link_reset & t2_read & t2_copy_reg;
@@ -715,22 +718,23 @@ module rgl_replay #(
   assign out_share = t3_share_reg;
 
   // EVENTS
-  reg ev_sel_reg;
-  reg ev_gbn_reg;
+  // A resend is counted in T3 of its link-payload share, where the transmitter
+  // counts the flit, so a slot that a link exit turns into an init flit is not
+  // counted. The link payload is built in share 14 at one lane on the small build.
+  wire t3_lp_share = t3_valid_reg & (SMALL ?
+      (t3_share_reg == 4'd14) | (t3_last_reg & (t3_share_reg != 4'd15)) : t3_last_reg);
+  wire t3_resend_sent = t3_lp_share & active & t3_resend;
+
   reg ev_nak_reg;
   reg ev_ignored_reg;
   reg ev_retrain_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ev_sel_reg <= 1'b0;
-      ev_gbn_reg <= 1'b0;
       ev_nak_reg <= 1'b0;
       ev_ignored_reg <= 1'b0;
       ev_retrain_reg <= 1'b0;
     end else begin
-      ev_sel_reg <= decide & pick_sel;
-      ev_gbn_reg <= decide & pick_gbn;
       ev_nak_reg <= msg_nak;
       ev_ignored_reg <= msg_nak & ~nak_inside;
       ev_retrain_reg <= limit_hit;
@@ -738,8 +742,8 @@ module rgl_replay #(
   end
 
   assign retrain_req = ev_retrain_reg;
-  assign ev_sel_resend = ev_sel_reg;
-  assign ev_gbn_resend = ev_gbn_reg;
+  assign ev_sel_resend = t3_resend_sent & (t3_kind_reg == KIND_SEL);
+  assign ev_gbn_resend = t3_resend_sent & (t3_kind_reg == KIND_GBN);
   assign ev_nak_received = ev_nak_reg;
   assign ev_nak_ignored = ev_ignored_reg;
   // the expiry is counted in its own cycle, so the counter reads it from the next
