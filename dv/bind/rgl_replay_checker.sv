@@ -85,8 +85,12 @@ module rgl_replay_checker #(
     end
   end
 
+  // A reset has no minimum length, so the cycle after a one-cycle reset compares
+  // with the state before it and is left out.
   a_row_freed_by_ack :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) $past(
+      rst_n
+  ) && !$past(
       link_reset
   ) |-> ($past(
       row_valid_reg
@@ -107,7 +111,9 @@ module rgl_replay_checker #(
   end
 
   a_side_freed_by_ack :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) $past(
+      rst_n
+  ) && !$past(
       link_reset
   ) |-> ($past(
       side_valid_reg
