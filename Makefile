@@ -37,7 +37,9 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   rx_rate_after_stall \
   bad_limit_retrain \
   bad_limit_link_lost_traffic \
-  link_down_held_beat
+  link_down_held_beat \
+  replay_timer_ack_start replay_timer_new_start replay_timer_counters \
+  gbn_nak_later resend_count_exit
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
 # macros and their simulation models in dv/models

@@ -122,6 +122,45 @@ yet, and known means that it runs and fails for a listed known issue.
      - lane drop, retraining with beats lost, the replay limit (with the
        receiver's bad-flit limit off, since it only receives bad flits)
      - passes
+   * - replay_timer_ack_start
+     - A sends without pause while B's acknowledgement is held (B's link
+       payloads are rewritten on the way, CRC and parity recomputed), with
+       ``REPLAY_TIMER`` 101 and then 103 and ``REPLAY_LIMIT`` 5. Every slot
+       of A is judged from the ports: the expiries fall in R4 of the last
+       acknowledgement that made progress plus k ``REPLAY_TIMER``, the first
+       slot whose first share cycle is after each expiry resends the oldest
+       unacknowledged flit and the go-back-N runs on in order, no other slot
+       resends, and ``phy_retrain`` pulses only in the cycle after the fifth
+       expiry. The two timer values put the expiries on every phase of the
+       small build's slots
+     - passes
+   * - replay_timer_new_start
+     - every flit acknowledged, B's acknowledgement held, then one flit from
+       A, so the timer starts in that slot's first share cycle.
+       ``REPLAY_TIMER`` 100 to 103 and ``REPLAY_LIMIT`` 3, with the slot and
+       retrain checks above
+     - passes
+   * - replay_timer_counters
+     - ``TIMER_EXPIRIES`` and ``INT_STATUS`` bit 3 read around eight
+       expiries, each register in every cycle over two of them (reads of
+       opposite parity): the old value up to the expiry cycle t and the new
+       one from t + 1. With ``INT_ENABLE`` 0x08, ``irq`` is low in t and high
+       in t + 1 at every expiry
+     - passes
+   * - gbn_nak_later
+     - with B's acknowledgement held and the timer off, a go-back-N nak from
+       B for n1 and, 0 to 12 flits later, one for n1 + 28, which the running
+       go-back-N has not reached. From its first resend on, every slot of A
+       resends n1, n1 + 1 and so on in order, each once, up to the newest
+       flit
+     - passes
+   * - resend_count_exit
+     - ``phy_link_up`` of A falls three times while a go-back-N runs (timer
+       expiry with B's acknowledgement held) and once while selective
+       resends run (naks from B for twelve flits). ``GBN_RESENDS`` and
+       ``SEL_RESENDS`` equal the resends that went out on ``phy_tx``, so the
+       slots that the exit turned into init flits are not counted
+     - passes
    * - bad_limit_retrain
      - runs of ``BAD_LIMIT`` - 1 bad flits with one good flit between (no
        request), a run of ``BAD_LIMIT`` (one request, ``phy_retrain`` in R5

@@ -91,6 +91,11 @@ class rgl_tests extends rgl_env;
       "rx_rate_after_stall": test_rx_rate_after_stall();
       "bad_limit_retrain": test_bad_limit_retrain();
       "bad_limit_link_lost_traffic": test_bad_limit_link_lost_traffic();
+      "replay_timer_ack_start": test_replay_timer_ack_start();
+      "replay_timer_new_start": test_replay_timer_new_start();
+      "replay_timer_counters": test_replay_timer_counters();
+      "gbn_nak_later": test_gbn_nak_later();
+      "resend_count_exit": test_resend_count_exit();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -430,4 +435,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_cover.svh"
   `include "rgl_tests_linkdown.svh"
   `include "rgl_tests_bad_limit.svh"
+  `include "rgl_tests_replay_rules.svh"
 endclass
