@@ -59,7 +59,6 @@ longint rr_oldest_resend_t1[$];  // resends of the held acknowledgement's number
 
 // A'S RECEIVED FLITS, by the cycle they take effect
 int rr_ack_eff[longint];
-bit [21:0] rr_msg_eff[longint];
 flit_t rr_rx_asm;
 int rr_rx_naks[2];  // selective, go-back-N
 int rr_rx_held;
@@ -89,7 +88,6 @@ longint rr_exp_at[$];  // expiries in the window
 longint rr_exp_start[$];  // the start of each
 longint rr_want_pulse[$];
 longint rr_done_upto = -1;
-int rr_slot_errors;
 int rr_restarts_judged;  // first slots after an expiry judged
 bit rr_restart_due;
 int rr_pulses_judged;
@@ -99,7 +97,6 @@ int rr_pulses_judged;
 int rr_episode_errors;
 
 function void rr_error(string msg);
-  rr_slot_errors++;
   rr_episode_errors++;
   if (rr_episode_errors == 1) rgl_report::error(msg);
 endfunction
@@ -232,7 +229,6 @@ function void rr_rx_flit(longint r0, flit_t f);
   lp = rgl_flit_codec::lp(f);
   if (lp.count > TB_PAY_WORDS) return;
   rr_ack_eff[r0+4] = lp.ack;
-  rr_msg_eff[r0+4] = lp.msg;
   if (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_HELD) rr_rx_held++;
   if (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK) begin
     rr_rx_naks[lp.msg[`RGL_NAK_GBN]]++;
@@ -270,7 +266,6 @@ function void rr_process(longint c);
       if (rr_gbn_pos == rr_next) rr_gbn_run = 0;
     end
     rr_ack_eff.delete(c);
-    rr_msg_eff.delete(c);
   end
 
   // slot
