@@ -104,7 +104,7 @@ endfunction
 function void rr_episode_end(string what);
   if (rr_episode_errors > 1)
     rgl_report::error($sformatf(
-                      "A: %0d more slots or pulses differed from the rule before %s",
+                      "A: %0d more slots differed from the rule before %s",
                       rr_episode_errors - 1,
                       what
                       ));
