@@ -313,12 +313,75 @@ yet, and known means that it runs and fails for a listed known issue.
        packet once and in order, then B's switch completes once its
        announcements get through
      - passes
+   * - replay_held_gbn_retrain
+     - flit s of A and its selective resend are lost while B frees the flits
+       after s with held ranges, and phy_ready falls with flits after the
+       freed run unacknowledged. The slot judge (below) requires the
+       go-back-N after the rise to resend s and then those flits in order,
+       passing the freed run without spending a slot, before any new flit
+       or NOP. Three rounds, A's replay timer off
+     - known
+   * - replay_held_gbn_timer
+     - the same loss with A's replay timer at 150 cycles, so the timer's
+       go-back-N meets a long freed run. Three rounds
+     - known
+   * - replay_held_random
+     - uncorrectable flits at 5E-3 both ways under saturating traffic,
+       replay timers of 150 and 300 cycles, ``NAK_RETRY`` 150, a hold room of
+       half the slots, and retrainings by the PHY and by software at random
+       points. The slot judge checks every slot of both ends, so no resend
+       goes out that a nak, a held range, a running go-back-N or the timer
+       did not ask for
+     - known
+   * - replay_ack_held_resend
+     - flit s of A is lost, and B's flits that carry acknowledgement s or a
+       nak of s are corrupted up to B's first held range naming s, so that
+       range arrives with the acknowledgement that makes s the oldest
+       unacknowledged flit. Its resend must go out in one of the first 16
+       slots after its R4, with later held ranges and naks of s corrupted.
+       Four rounds
+     - known
+   * - replay_nak_freed_ignored
+     - after B's held range frees s + 1 to at least s + 2, B's next flit
+       with a free message is rewritten to carry a selective nak of s + 2
+       (CRC and parity recomputed). A must resend nothing for it and count
+       it in ``NAK_IGNORED``, which must read the round number after each
+       of six rounds
+     - known
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx
        latency 7 and Rx latency 9 from the first beat. Those that do not
        pass on it yet are listed under known issues in the README
      - known
+
+Slot judge
+~~~~~~~~~~
+
+The replay tests above run a slot judge beside the reference model. From
+the flits on both PHY ports alone it follows each transmitter's replay state
+as the interface specification gives it: a message in a good flit takes
+effect in R4, and a slot sees every message whose R4 comes before its first
+share cycle, the acknowledgement first, then the held range, then the nak.
+It judges every slot on ``phy_tx``:
+
+* a resend must answer a queued selective request, be the next step of a
+  running go-back-N or start one from the replay timer;
+* while a go-back-N has an unacknowledged flit left, no slot carries new
+  data or a NOP, and freed flits cost no slot;
+* a queued selective request is served by one of the first 16 slots after
+  its R4, unless the flit is freed first;
+* a nak naming no unacknowledged flit is counted, for ``NAK_IGNORED``.
+
+The judge knows the replay timer's start only as a lower bound, so it allows
+a go-back-N from the timer once that bound has passed and never requires
+one. It allows both readings where the specification leaves the outcome
+open: whether a selective resend of the flit that a go-back-N is about to
+send also counts as its step, and whether a second nak for a queued flit
+queues a second resend. A selective request is required only while fewer
+than eight others are queued, since the block may still hold entries that an
+acknowledgement made stale. With ``+hd_trace`` the judge prints its state at
+every slot that resends or follows a go-back-N.
 
 Link exits
 ~~~~~~~~~~

@@ -91,6 +91,11 @@ class rgl_tests extends rgl_env;
       "rx_rate_after_stall": test_rx_rate_after_stall();
       "bad_limit_retrain": test_bad_limit_retrain();
       "bad_limit_link_lost_traffic": test_bad_limit_link_lost_traffic();
+      "replay_held_gbn_retrain": test_replay_held_gbn_retrain();
+      "replay_held_gbn_timer": test_replay_held_gbn_timer();
+      "replay_held_random": test_replay_held_random();
+      "replay_ack_held_resend": test_replay_ack_held_resend();
+      "replay_nak_freed_ignored": test_replay_nak_freed_ignored();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -430,4 +435,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_cover.svh"
   `include "rgl_tests_linkdown.svh"
   `include "rgl_tests_bad_limit.svh"
+  `include "rgl_tests_held.svh"
 endclass
