@@ -96,6 +96,11 @@ class rgl_tests extends rgl_env;
       "replay_timer_counters": test_replay_timer_counters();
       "gbn_nak_later": test_gbn_nak_later();
       "resend_count_exit": test_resend_count_exit();
+      "replay_held_gbn_retrain": test_replay_held_gbn_retrain();
+      "replay_held_gbn_timer": test_replay_held_gbn_timer();
+      "replay_held_random": test_replay_held_random();
+      "replay_ack_held_resend": test_replay_ack_held_resend();
+      "replay_nak_freed_ignored": test_replay_nak_freed_ignored();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -436,4 +441,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_linkdown.svh"
   `include "rgl_tests_bad_limit.svh"
   `include "rgl_tests_replay_rules.svh"
+  `include "rgl_tests_held.svh"
 endclass
