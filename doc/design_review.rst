@@ -693,3 +693,84 @@ reviewed; the ring checker asserts both against the old formulas.
      - No change to the design. The gap is listed under known issues.
      - none yet
 
+
+Review of the go-back-N search
+------------------------------
+
+The go-back-N stepped its pointer one number per slot and resent only when
+the flit at the pointer was stored, so every flit freed by a held range cost
+a slot. It now finds the first stored flit at or after its pointer in one
+cycle (microarchitecture notes, Replay and slot scheduling). The description
+went to a reviewer who had only the requirements, the specification and the
+description, while its RTL was being written, so the review came before the
+change was merged but not before its RTL was started. The reviewer worked
+freed runs across the wrap, rows shared by two numbers of the span, side
+entries, naks and acks in the decision cycle, link exits and the small
+build's slots by hand, and estimated the logic depth. Four of its findings
+were already met by the RTL, whose description was loose, and two were not
+acted on. The reviewer's ambiguities (a nak older than a pointer that lags
+an ack, which resend a same-cycle nak compares with, the full-number check
+of the queue head, the side copy's single edge, an ack in the expiry cycle)
+are answered in the microarchitecture notes as the RTL does them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 9 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - N1
+     - Read literally, every stored row sets a spot, so a flit already
+       resent behind the pointer wins the search (oldest 0, next 20,
+       pointer 10: flit 0 again in every slot), and a window that starts at
+       the pointer puts 520 ahead of 300.
+     - serious
+     - None needed in the RTL, which sets a spot only for a number less
+       than 512 after the pointer, at ((*n* - *p*) mod 1024) + the row of
+       *p*, side entries alike. The description now gives that formula.
+     - ``replay_held_gbn_retrain``, ``replay_held_gbn_timer``,
+       ``replay_held_random``
+   * - N2
+     - At x16 a search, encode, increment, nak compare and pointer select
+       in one cycle is some 3.5 ns, and a pointer moved in T2 would make
+       the next slot resend the same flit.
+     - serious
+     - The pointer moves onto the flit found, with a bit that marks it
+       resent, so no increment follows the search, and a nak naming that
+       flit is compared a cycle later on registers.
+     - replay unit synthesized alone at 2285.714 ps: +89.8 ps on the
+       pointer loop, +61.1 ps worst (large), +66.5 ps (small);
+       ``gbn_nak_later``
+   * - N3
+     - The search reads the registered rows, so a flit whose row is written
+       in the decision cycle is not seen. With ``REPLAY_TIMER`` 1 at x8 the
+       go-back-N that the expiry starts finds nothing and ends.
+     - moderate
+     - No change. A flit counts as stored from its row write. The x16 case
+       the reviewer gave does not arise, since ack progress in R4
+       suppresses that cycle's expiry. The short-timer case is N6.
+     - none
+   * - N4
+     - A row write, side copy or timer load in or after a link exit would
+       carry state into the next session.
+     - serious
+     - None needed. Each is gated with the active state and the link reset,
+       which clears rows, side store, queue, go-back-N and timer.
+     - ``link_down_gbn``, ``link_down_replay``, ``resend_count_exit``
+   * - N5
+     - A pointer moved in T2 drops a go-back-N nak in T1 + 1 for the flit
+       just chosen, and a restart and a step on one edge need an order.
+     - moderate
+     - None needed. The pointer moves at the end of T1 and a restart wins.
+       A nak for the flit just chosen finds it marked resent and restarts
+       onto it.
+     - ``gbn_nak_later``
+   * - N6
+     - A ``REPLAY_TIMER`` shorter than a slot expires late, as the flit is
+       known to be new only at its row write.
+     - minor
+     - Not changed. Listed under known issues.
+     - none
