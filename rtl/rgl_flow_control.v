@@ -235,8 +235,10 @@ module rgl_flow_control #(
   wire run = active;
 
   // RECEIVE LIMITS
-  // Limits start at the pool sizes and advance as the client frees ring space.
-  wire [LIMITS*CW-1:0] rx_limit_flat;
+  // Limits start at the pool sizes and advance as the client frees ring space. The message
+  // register takes a limit with the returns of its own cycle added, so an update holds every
+  // return made before the cycle in which tx protect forms its link payload.
+  wire [LIMITS*CW-1:0] rx_limit_next_flat;
 
   genvar gi;
   generate
@@ -251,14 +253,15 @@ module rgl_flow_control #(
       end else begin : g_hdr
         assign step = {{(CW - 4) {1'b0}}, ret_hdr[POOL*4+:4]};
       end
+      wire [CW-1:0] limit_next = run ? limit_reg + step : POOL_SIZES[gi*CW+:CW];
       always @(posedge clk) begin
-        if (!rst_n || !run) begin
+        if (!rst_n) begin
           limit_reg <= POOL_SIZES[gi*CW+:CW];
         end else begin
-          limit_reg <= limit_reg + step;
+          limit_reg <= limit_next;
         end
       end
-      assign rx_limit_flat[gi*CW+:CW] = limit_reg;
+      assign rx_limit_next_flat[gi*CW+:CW] = limit_next;
     end
   endgenerate
 
@@ -289,7 +292,7 @@ module rgl_flow_control #(
   end
 
   wire [2:0] select_next = (run && msg_credit_reg && msg_taken) ? select_reg + 3'd1 : select_reg;
-  wire [CW-1:0] select_limit = rx_limit_flat[select_next*CW+:CW];
+  wire [CW-1:0] select_limit = rx_limit_next_flat[select_next*CW+:CW];
 
   always @(posedge clk) begin
     if (!rst_n) begin

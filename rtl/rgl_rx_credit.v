@@ -6,7 +6,6 @@ module rgl_rx_credit #(
     parameter SEGMENTS = 8
 ) (
     input  wire                     clk,
-    input  wire                     rst_n,
     input  wire                     link_reset,
     // beat leaving m_rx
     input  wire                     beat_done,
@@ -16,42 +15,20 @@ module rgl_rx_credit #(
     input  wire [   SEGMENTS*3-1:0] seg_offset,
     input  wire [   SEGMENTS*2-1:0] seg_pool,
     input  wire [   SEGMENTS*8-1:0] seg_length,
-    // credit release, the cycle after the beat leaves
-    output reg  [ `RGL_POOLS*4-1:0] ret_hdr,
-    output reg  [`RGL_POOLS*12-1:0] ret_data
+    // credit release, in the cycle the beat leaves
+    output wire [ `RGL_POOLS*4-1:0] ret_hdr,
+    output wire [`RGL_POOLS*12-1:0] ret_data
 );
 
   integer                  s;
   integer                  p;
   integer                  step;
 
-  // BEAT THAT LEFT
-  reg                      cr_valid_reg;
-  reg     [  SEGMENTS-1:0] cr_seg_valid_reg;
-  reg     [  SEGMENTS-1:0] cr_start_reg;
-  reg     [  SEGMENTS-1:0] cr_end_reg;
-  reg     [SEGMENTS*3-1:0] cr_offset_reg;
-  reg     [SEGMENTS*2-1:0] cr_pool_reg;
-  reg     [SEGMENTS*8-1:0] cr_length_reg;
-  reg     [           1:0] open_pool_reg;
-  reg     [           7:0] open_length_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cr_valid_reg <= 1'b0;
-    end else begin
-      cr_valid_reg <= beat_done && !link_reset;
-    end
-  end
-
-  always @(posedge clk) begin
-    cr_seg_valid_reg <= seg_valid;
-    cr_start_reg <= seg_start;
-    cr_end_reg <= seg_end;
-    cr_offset_reg <= seg_offset;
-    cr_pool_reg <= seg_pool;
-    cr_length_reg <= seg_length;
-  end
+  // The sums are taken straight from the m_rx output register, so a return reaches the
+  // credit limits in the cycle the beat is taken.
+  wire                   done = beat_done & ~link_reset;
+  reg  [            1:0] open_pool_reg;
+  reg  [            7:0] open_length_reg;
 
   // PER POOL SUMS
   reg [              1:0] cur_pool;
@@ -69,17 +46,17 @@ module rgl_rx_credit #(
     cur_pool   = open_pool_reg;
     cur_length = open_length_reg;
     for (s = 0; s < SEGMENTS; s = s + 1) begin
-      end_hit[s] = cr_seg_valid_reg[s] && cr_end_reg[s];
-      if (cr_seg_valid_reg[s] && cr_start_reg[s] && cr_offset_reg[3*s+:3] == 3'd0) begin
-        end_pool[2*s+:2]  = cr_pool_reg[2*s+:2];
-        end_words[9*s+:9] = {1'b0, cr_length_reg[8*s+:8]} + 9'd1;
+      end_hit[s] = seg_valid[s] && seg_end[s];
+      if (seg_valid[s] && seg_start[s] && seg_offset[3*s+:3] == 3'd0) begin
+        end_pool[2*s+:2]  = seg_pool[2*s+:2];
+        end_words[9*s+:9] = {1'b0, seg_length[8*s+:8]} + 9'd1;
       end else begin
         end_pool[2*s+:2]  = cur_pool;
         end_words[9*s+:9] = {1'b0, cur_length} + 9'd1;
       end
-      if (cr_seg_valid_reg[s] && cr_start_reg[s]) begin
-        cur_pool   = cr_pool_reg[2*s+:2];
-        cur_length = cr_length_reg[8*s+:8];
+      if (seg_valid[s] && seg_start[s]) begin
+        cur_pool   = seg_pool[2*s+:2];
+        cur_length = seg_length[8*s+:8];
       end
     end
     for (p = 0; p < `RGL_POOLS; p = p + 1) begin
@@ -105,21 +82,11 @@ module rgl_rx_credit #(
     hdr_sum[4*`RGL_CLASS_NP+:4] = 4'd0;
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ret_hdr  <= {(`RGL_POOLS * 4) {1'b0}};
-      ret_data <= {(`RGL_POOLS * 12) {1'b0}};
-    end else if (cr_valid_reg) begin
-      ret_hdr  <= hdr_sum;
-      ret_data <= data_sum;
-    end else begin
-      ret_hdr  <= {(`RGL_POOLS * 4) {1'b0}};
-      ret_data <= {(`RGL_POOLS * 12) {1'b0}};
-    end
-  end
+  assign ret_hdr  = done ? hdr_sum : {(`RGL_POOLS * 4) {1'b0}};
+  assign ret_data = done ? data_sum : {(`RGL_POOLS * 12) {1'b0}};
 
   always @(posedge clk) begin
-    if (cr_valid_reg) begin
+    if (done) begin
       open_pool_reg   <= cur_pool;
       open_length_reg <= cur_length;
     end

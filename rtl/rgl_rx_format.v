@@ -415,12 +415,11 @@ module rgl_rx_format #(
     end
   end
 
-  // CREDIT RELEASE, the cycle after a beat leaves
+  // CREDIT RELEASE, in the cycle a beat leaves
   rgl_rx_credit #(
       .SEGMENTS(SEGMENTS)
   ) u_credit (
       .clk       (clk),
-      .rst_n     (rst_n),
       .link_reset(link_reset),
       .beat_done (m_rx_valid && m_rx_ready && m_counts_reg),
       .seg_valid (m_rx_seg_valid),
