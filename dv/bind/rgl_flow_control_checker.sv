@@ -25,6 +25,7 @@ module rgl_flow_control_checker #(
     input logic                              link_active,
     input logic                              link_reset,
     input logic                              retrain_req,
+    input logic                              ev_bad_retrain,
     input logic                              ev_link_up,
     input logic                              ev_link_down
 );
@@ -51,21 +52,43 @@ module rgl_flow_control_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       link_state == `RGL_LINK_ACTIVE |=> link_state != `RGL_LINK_INIT);
 
+  // A reset of one cycle leaves the state of the cycle before it in $past, so the edge
+  // checks start in the second cycle after reset.
   a_reset_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) link_reset == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> link_reset == ($past(
       is_active
   ) && !is_active));
 
   a_up_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_link_up == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> ev_link_up == ($past(
       !is_active
   ) && is_active));
 
   a_down_event :
   assert property (@(posedge clk) disable iff (!rst_n) ev_link_down == link_reset);
 
-  a_retrain_one_cycle :
-  assert property (@(posedge clk) retrain_req |=> !retrain_req);
+  // RETRAIN REQUESTS
+  // One request in the second cycle after reset, and the rest from bad flits, each in R5 of
+  // a bad flit. With BAD_LIMIT = 1 bad flits in a row ask in consecutive cycles.
+  logic [1:0] rst_history;  // rst_n two cycles and one cycle back
+  always_ff @(posedge clk) rst_history <= {rst_history[0], rst_n};
+  wire after_reset = (rst_history == 2'b01);
+
+  a_retrain_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) after_reset |-> retrain_req);
+
+  a_retrain_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retrain_req |-> after_reset || ev_bad_retrain);
+
+  a_bad_retrain_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_bad_retrain |-> $past(
+      rx_lp_valid && !rx_good
+  ));
 
   a_retrain_low_in_reset :
   assert property (@(posedge clk) !rst_n |=> !retrain_req);
@@ -104,7 +127,7 @@ module rgl_flow_control_checker #(
   logic epoch_known;
 
   always_ff @(posedge clk) begin
-    state_q <= link_state;
+    state_q <= rst_n ? link_state : `RGL_LINK_DOWN;
     if (!rst_n) epoch_known <= 1'b0;
     else if (msg_init) epoch_known <= 1'b1;
     if (msg_init) epoch_q <= msg[`RGL_INIT_EPOCH];
@@ -257,6 +280,7 @@ bind rgl_flow_control rgl_flow_control_checker #(
     .link_active   (link_active),
     .link_reset    (link_reset),
     .retrain_req   (retrain_req),
+    .ev_bad_retrain(ev_bad_retrain),
     .ev_link_up    (ev_link_up),
     .ev_link_down  (ev_link_down)
 );

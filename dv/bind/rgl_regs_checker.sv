@@ -1,5 +1,7 @@
 // Assertions on the APB slave and the register outputs, bound into rgl_regs.
 
+`include "rgl_defs.vh"
+
 module rgl_regs_checker (
     input logic        clk,
     input logic        rst_n,
@@ -8,6 +10,7 @@ module rgl_regs_checker (
     input logic        s_apb_pwrite,
     input logic [11:0] s_apb_paddr,
     input logic [31:0] s_apb_pwdata,
+    input logic [ 3:0] s_apb_pstrb,
     input logic [31:0] s_apb_prdata,
     input logic        s_apb_pready,
     input logic        s_apb_pslverr,
@@ -56,8 +59,16 @@ module rgl_regs_checker (
   a_irq_low_in_reset :
   assert property (@(posedge clk) !rst_n |=> !irq);
 
-  a_retrain_one_cycle :
-  assert property (@(posedge clk) retrain_req |=> !retrain_req);
+  // Software retrains by writing 1 to CONTROL bit 0, and the request follows that write alone.
+  wire control_write = s_apb_psel && s_apb_penable && s_apb_pwrite &&
+      (s_apb_paddr[11:2] == (`RGL_REG_CONTROL >> 2));
+
+  a_retrain_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> retrain_req == $past(
+      control_write && s_apb_pstrb[0] && s_apb_pwdata[0]
+  ));
 
   a_request_one_cycle :
   assert property (@(posedge clk) l0p_req |=> !l0p_req);
@@ -72,6 +83,7 @@ bind rgl_regs rgl_regs_checker u_regs_checker (
     .s_apb_pwrite (s_apb_pwrite),
     .s_apb_paddr  (s_apb_paddr),
     .s_apb_pwdata (s_apb_pwdata),
+    .s_apb_pstrb  (s_apb_pstrb),
     .s_apb_prdata (s_apb_prdata),
     .s_apb_pready (s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),

@@ -75,8 +75,8 @@ module rgl_width_ctrl_checker #(
       tx_run && tx_width == `RGL_WIDTH_FULL && LANES == 16 |-> tx_slot_start && tx_slot_end);
 
   a_full_after_retrain :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_slot_start && !$past(
-      tx_run
+  assert property (@(posedge clk) disable iff (!rst_n) tx_slot_start && $past(
+      rst_n && !tx_run
   ) |-> tx_width == `RGL_WIDTH_FULL);
 
   // LANES
@@ -170,12 +170,12 @@ module rgl_width_ctrl_checker #(
 
   a_no_switch_after_exit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_run && $past(tx_run) && link_state != `RGL_LINK_ACTIVE &&
+      tx_run && $past(rst_n && tx_run) && link_state != `RGL_LINK_ACTIVE &&
       $past(link_state) != `RGL_LINK_ACTIVE |-> tx_width == $past(tx_width));
 
   a_retrain_after_exit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retrain_req |-> $past(link_reset && phy_ready));
+      $past(rst_n) && retrain_req |-> $past(link_reset && phy_ready));
 
   a_idle_without_phy :
   assert property (@(posedge clk) disable iff (!rst_n) !phy_ready |=> l0p_state == 3'd0);
