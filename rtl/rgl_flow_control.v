@@ -240,6 +240,34 @@ module rgl_flow_control #(
   // return made before the cycle in which tx protect forms its link payload.
   wire [LIMITS*CW-1:0] rx_limit_next_flat;
 
+  // The returns come from the m_rx output register through the credit unit's adder tree
+  // in the same cycle, so the limits take them through a parallel prefix adder.
+  function [CW-1:0] prefix_add;
+    input [CW-1:0] a;
+    input [CW-1:0] b;
+    reg [CW-1:0] gen;
+    reg [CW-1:0] prop;
+    reg [CW-1:0] gen_next;
+    reg [CW-1:0] prop_next;
+    integer k;
+    integer span;
+    begin
+      gen  = a & b;
+      prop = a ^ b;
+      for (span = 1; span < CW; span = span * 2) begin
+        gen_next  = gen;
+        prop_next = prop;
+        for (k = span; k < CW; k = k + 1) begin
+          gen_next[k]  = gen[k] | (prop[k] & gen[k-span]);
+          prop_next[k] = prop[k] & prop[k-span];
+        end
+        gen  = gen_next;
+        prop = prop_next;
+      end
+      prefix_add = a ^ b ^ {gen[CW-2:0], 1'b0};
+    end
+  endfunction
+
   genvar gi;
   generate
     for (gi = 0; gi < LIMITS; gi = gi + 1) begin : g_rx_limit
@@ -253,9 +281,9 @@ module rgl_flow_control #(
       end else begin : g_hdr
         assign step = {{(CW - 4) {1'b0}}, ret_hdr[POOL*4+:4]};
       end
-      wire [CW-1:0] limit_next = run ? limit_reg + step : POOL_SIZES[gi*CW+:CW];
+      wire [CW-1:0] limit_next = prefix_add(limit_reg, run ? step : {CW{1'b0}});
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n || !run) begin
           limit_reg <= POOL_SIZES[gi*CW+:CW];
         end else begin
           limit_reg <= limit_next;
