@@ -240,48 +240,26 @@ module rgl_flow_control #(
   // return made before the cycle in which tx protect forms its link payload.
   wire [LIMITS*CW-1:0] rx_limit_next_flat;
 
-  // The returns come from the m_rx output register through the credit unit's adder tree
-  // in the same cycle, so the limits take them through a parallel prefix adder.
-  function [CW-1:0] prefix_add;
-    input [CW-1:0] a;
-    input [CW-1:0] b;
-    reg [CW-1:0] gen;
-    reg [CW-1:0] prop;
-    reg [CW-1:0] gen_next;
-    reg [CW-1:0] prop_next;
-    integer k;
-    integer span;
-    begin
-      gen  = a & b;
-      prop = a ^ b;
-      for (span = 1; span < CW; span = span * 2) begin
-        gen_next  = gen;
-        prop_next = prop;
-        for (k = span; k < CW; k = k + 1) begin
-          gen_next[k]  = gen[k] | (prop[k] & gen[k-span]);
-          prop_next[k] = prop[k] & prop[k-span];
-        end
-        gen  = gen_next;
-        prop = prop_next;
-      end
-      prefix_add = a ^ b ^ {gen[CW-2:0], 1'b0};
-    end
-  endfunction
-
   genvar gi;
   generate
     for (gi = 0; gi < LIMITS; gi = gi + 1) begin : g_rx_limit
       localparam POOL = gi / 2;
       reg  [CW-1:0] limit_reg;
-      wire [CW-1:0] step;
+      wire [  11:0] step;
       if (gi % 2 == 1) begin : g_data
-        assign step = {{(CW - 12) {1'b0}}, ret_data[POOL*12+:12]};
+        assign step = ret_data[POOL*12+:12];
       end else if (POOL == NP_POOL) begin : g_np_hdr
-        assign step = {{(CW - 1) {1'b0}}, np_done};
+        assign step = {11'd0, np_done};
       end else begin : g_hdr
-        assign step = {{(CW - 4) {1'b0}}, ret_hdr[POOL*4+:4]};
+        assign step = {8'd0, ret_hdr[POOL*4+:4]};
       end
-      wire [CW-1:0] limit_next = prefix_add(limit_reg, run ? step : {CW{1'b0}});
+
+      // The returns arrive late in the cycle from the m_rx output register, so the top bits
+      // only choose between their value and its increment by the carry of the low sum.
+      wire [     12:0] low_sum = {1'b0, limit_reg[11:0]} + {1'b0, run ? step : 12'd0};
+      wire [CW-1-12:0] high = limit_reg[CW-1:12];
+      wire [CW-1-12:0] high_plus = high + 1'b1;
+      wire [   CW-1:0] limit_next = {low_sum[12] ? high_plus : high, low_sum[11:0]};
       always @(posedge clk) begin
         if (!rst_n || !run) begin
           limit_reg <= POOL_SIZES[gi*CW+:CW];

@@ -65,18 +65,19 @@ module rgl_rx_credit #(
   // An end belongs to the packet that starts at word 0 of its segment, else to the last
   // start before it, else to the packet open from the last beat. Each owner is picked by
   // a mask of later starts, as a chain of eight selects is too slow for the sums below.
-  reg     [  SEGMENTS-1:0] starts;
-  reg     [  SEGMENTS-1:0] end_hit;
-  reg     [SEGMENTS*2-1:0] end_pool;
-  reg     [SEGMENTS*9-1:0] end_words;
-  reg     [SEGMENTS*9-1:0] start_words;
-  reg     [           1:0] cur_pool;
-  reg     [           8:0] cur_words;
-  reg                      later;
-  reg                      pick;
-  reg                      none;
-  integer                  j;
-  integer                  k;
+  reg     [           SEGMENTS-1:0] starts;
+  reg     [           SEGMENTS-1:0] end_hit;
+  reg     [SEGMENTS*`RGL_POOLS-1:0] end_in_pool;
+  reg     [         `RGL_POOLS-1:0] cur_in_pool;
+  reg     [         SEGMENTS*9-1:0] end_words;
+  reg     [         SEGMENTS*9-1:0] start_words;
+  reg     [                    1:0] cur_pool;
+  reg     [                    8:0] cur_words;
+  reg                               later;
+  reg                               pick;
+  reg                               none;
+  integer                           j;
+  integer                           k;
 
   always @* begin
     for (s = 0; s < SEGMENTS; s = s + 1) begin
@@ -87,6 +88,7 @@ module rgl_rx_credit #(
       // owner of words before segment s
       cur_pool = 2'd0;
       cur_words = 9'd0;
+      cur_in_pool = {`RGL_POOLS{1'b0}};
       none = 1'b1;
       for (j = 0; j < s; j = j + 1) begin
         later = 1'b0;
@@ -95,16 +97,27 @@ module rgl_rx_credit #(
         none = none && !starts[j];
         cur_pool = cur_pool | ({2{pick}} & seg_pool[2*j+:2]);
         cur_words = cur_words | ({9{pick}} & start_words[9*j+:9]);
+        for (p = 0; p < `RGL_POOLS; p = p + 1) begin
+          cur_in_pool[p] = cur_in_pool[p] | (pick && seg_pool[2*j+:2] == p[1:0]);
+        end
       end
       cur_pool  = cur_pool | ({2{none}} & open_pool_reg);
       cur_words = cur_words | ({9{none}} & open_words_reg);
+      for (p = 0; p < `RGL_POOLS; p = p + 1) begin
+        cur_in_pool[p] = cur_in_pool[p] | (none && open_pool_reg == p[1:0]);
+      end
       if (s < SEGMENTS) begin
         end_hit[s] = seg_valid[s] && seg_end[s];
+        for (p = 0; p < `RGL_POOLS; p = p + 1) begin
+          if (starts[s] && seg_offset[3*s+:3] == 3'd0) begin
+            end_in_pool[`RGL_POOLS*s+p] = end_hit[s] && seg_pool[2*s+:2] == p[1:0];
+          end else begin
+            end_in_pool[`RGL_POOLS*s+p] = end_hit[s] && cur_in_pool[p];
+          end
+        end
         if (starts[s] && seg_offset[3*s+:3] == 3'd0) begin
-          end_pool[2*s+:2]  = seg_pool[2*s+:2];
           end_words[9*s+:9] = start_words[9*s+:9];
         end else begin
-          end_pool[2*s+:2]  = cur_pool;
           end_words[9*s+:9] = cur_words;
         end
       end
@@ -125,13 +138,13 @@ module rgl_rx_credit #(
       for (s = 0; s < TREE; s = s + 1) begin
         data_term[s] = {SUM_W{1'b0}};
         if (s < SEGMENTS) begin
-          if (end_hit[s] && end_pool[2*s+:2] == p[1:0]) begin
+          if (end_in_pool[`RGL_POOLS*s+p]) begin
             data_term[s] = {{(SUM_W - 9) {1'b0}}, end_words[9*s+:9]};
           end
         end
       end
       for (s = 0; s < SEGMENTS; s = s + 1) begin
-        hdr_term[s] = {3'd0, end_hit[s] && end_pool[2*s+:2] == p[1:0]};
+        hdr_term[s] = {3'd0, end_in_pool[`RGL_POOLS*s+p]};
       end
 
       // 8 to 6, 6 to 4, 4 to 3, 3 to 2
