@@ -235,30 +235,39 @@ module rgl_flow_control #(
   wire run = active;
 
   // RECEIVE LIMITS
-  // Limits start at the pool sizes and advance as the client frees ring space.
-  wire [LIMITS*CW-1:0] rx_limit_flat;
+  // Limits start at the pool sizes and advance as the client frees ring space. The message
+  // register takes a limit with the returns of its own cycle added, so an update holds every
+  // return made before the cycle in which tx protect forms its link payload.
+  wire [LIMITS*CW-1:0] rx_limit_next_flat;
 
   genvar gi;
   generate
     for (gi = 0; gi < LIMITS; gi = gi + 1) begin : g_rx_limit
       localparam POOL = gi / 2;
       reg  [CW-1:0] limit_reg;
-      wire [CW-1:0] step;
+      wire [  11:0] step;
       if (gi % 2 == 1) begin : g_data
-        assign step = {{(CW - 12) {1'b0}}, ret_data[POOL*12+:12]};
+        assign step = ret_data[POOL*12+:12];
       end else if (POOL == NP_POOL) begin : g_np_hdr
-        assign step = {{(CW - 1) {1'b0}}, np_done};
+        assign step = {11'd0, np_done};
       end else begin : g_hdr
-        assign step = {{(CW - 4) {1'b0}}, ret_hdr[POOL*4+:4]};
+        assign step = {8'd0, ret_hdr[POOL*4+:4]};
       end
+
+      // The returns arrive late in the cycle from the m_rx output register, so the top bits
+      // only choose between their value and its increment by the carry of the low sum.
+      wire [     12:0] low_sum = {1'b0, limit_reg[11:0]} + {1'b0, run ? step : 12'd0};
+      wire [CW-1-12:0] high = limit_reg[CW-1:12];
+      wire [CW-1-12:0] high_plus = high + 1'b1;
+      wire [   CW-1:0] limit_next = {low_sum[12] ? high_plus : high, low_sum[11:0]};
       always @(posedge clk) begin
         if (!rst_n || !run) begin
           limit_reg <= POOL_SIZES[gi*CW+:CW];
         end else begin
-          limit_reg <= limit_reg + step;
+          limit_reg <= limit_next;
         end
       end
-      assign rx_limit_flat[gi*CW+:CW] = limit_reg;
+      assign rx_limit_next_flat[gi*CW+:CW] = limit_next;
     end
   endgenerate
 
@@ -289,7 +298,7 @@ module rgl_flow_control #(
   end
 
   wire [2:0] select_next = (run && msg_credit_reg && msg_taken) ? select_reg + 3'd1 : select_reg;
-  wire [CW-1:0] select_limit = rx_limit_flat[select_next*CW+:CW];
+  wire [CW-1:0] select_limit = rx_limit_next_flat[select_next*CW+:CW];
 
   always @(posedge clk) begin
     if (!rst_n) begin
