@@ -377,8 +377,10 @@ The judge knows the replay timer's start only as a lower bound, so it allows
 a go-back-N from the timer once that bound has passed and never requires
 one. It allows both readings where the specification leaves the outcome
 open: whether a selective resend of the flit that a go-back-N is about to
-send also counts as its step, and whether a second nak for a queued flit
-queues a second resend. A selective request is required only while fewer
+send also counts as its step, whether a second nak for a queued flit queues
+a second resend, and whether a held range naming a flit already read for a
+selective resend queues it again (the side store keeps two such flits, and
+which two is not given). A selective request is required only while fewer
 than eight others are queued, since the block may still hold entries that an
 acknowledgement made stale. With ``+hd_trace`` the judge prints its state at
 every slot that resends or follows a go-back-N.

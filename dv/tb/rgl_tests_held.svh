@@ -16,10 +16,13 @@
 //   its R4 unless the flit is freed first.
 // The judge knows the replay timer's start only as a lower bound (Timers),
 // so it allows a go-back-N from the oldest unacknowledged flit once that
-// bound has passed and never requires one. Two cases the specification
+// bound has passed and never requires one. Three cases the specification
 // leaves open are allowed both ways: a selective resend of the flit that a
-// go-back-N is about to send may or may not count as its step, and a nak for
-// a flit already queued may or may not queue a second resend. A selective
+// go-back-N is about to send may or may not count as its step, a nak for a
+// flit already queued may or may not queue a second resend, and a held
+// range naming a flit already read for a selective resend may or may not
+// queue it again, as the side store keeps two of those flits and which two
+// is not given. A selective
 // request is required only while fewer than HD_STRICT_ROOM others are
 // queued, because the block's queue may still hold entries that an acknowledgement
 // made stale.
@@ -39,7 +42,6 @@ int hd_next[2];  // next new number
 int hd_base[2];  // cumulative acknowledgement point
 longint hd_freed_at[2][TB_SEQ_MOD];  // R4 that freed the flit, -1 while unacknowledged
 bit hd_sel_read[2][TB_SEQ_MOD];  // read for a selective resend since it was sent
-int hd_side[2][2];  // the last two numbers read for a selective resend
 int hd_resends[2][TB_SEQ_MOD];  // resends since it was sent
 bit hd_gbn_run[2];
 bit hd_gbn_must[2];  // the go-back-N is certain, not only allowed by the timer
@@ -202,9 +204,8 @@ function void hd_apply_one(int i, longint r4, bit [9:0] ack, bit [21:0] msg);
       m = hd_base[i] + dm;
       for (x = m + 1; x <= hd_base[i] + dh; x++) hd_free(i, x, r4);
       oldest = hd_first_unacked(i, hd_base[i]);
-      // The last two flits read for a selective resend are in the side
-      // store. An older one may be there too, so its resend is allowed.
-      if (m == oldest && hd_q_find(i, m) < 0 && m != hd_side[i][0] && m != hd_side[i][1]) begin
+      // a flit read for a selective resend may be in the side store
+      if (m == oldest && hd_q_find(i, m) < 0) begin
         hd_held_queued[i]++;
         hd_q_add(i, m, r4, !hd_sel_read[i][hd_ix(m)], "held range");
         if (progress && !hd_sel_read[i][hd_ix(m)]) begin
@@ -340,10 +341,6 @@ function void hd_resend(int i, longint t, int x);
     hd_q_delete(i, k);
     hd_sel_resends[i]++;
     hd_sel_read[i][hd_ix(x)] = 1;
-    if (hd_side[i][0] != x) begin
-      hd_side[i][1] = hd_side[i][0];
-      hd_side[i][0] = x;
-    end
     // the go-back-N may send this flit again or pass on
     if (g == x) hd_gbn_alt[i] = x + 1;
     else if (!hd_gbn_run[i] && x == oldest && hd_timer_due(i, t)) begin
@@ -404,10 +401,6 @@ function void hd_resend(int i, longint t, int x);
     hd_q_delete(i, k);
     hd_sel_resends[i]++;
     hd_sel_read[i][hd_ix(x)] = 1;
-    if (hd_side[i][0] != x) begin
-      hd_side[i][1] = hd_side[i][0];
-      hd_side[i][0] = x;
-    end
     return;
   end
   if (g >= 0) exp = $sformatf("the go-back-N resend of %0d (%s)", hd_ix(g), hd_gbn_why[i]);
@@ -721,7 +714,6 @@ task hd_start();
     hd_next[i] = 0;
     hd_base[i] = 0;
     hd_gbn_alt[i] = -1;
-    hd_side[i] = '{-1, -1};
     hd_rt[i] = `RGL_DEF_REPLAY_TIMER;
     for (int k = 0; k < TB_SEQ_MOD; k++) hd_freed_at[i][k] = -1;
   end
