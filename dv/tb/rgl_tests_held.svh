@@ -856,13 +856,15 @@ endtask
 // RANDOM ERRORS AND RETRAINS
 // Uncorrectable flits both ways under saturating traffic, with short replay
 // timers and nak retry intervals, a hold room of half the slots, and
-// retrainings by the PHY and by software at random points. Every slot of
-// both ends is judged.
+// retrainings by the PHY and by software at random points, some of them
+// while a receiver holds flits behind a loss. Every slot of both ends is
+// judged.
 task test_replay_held_random();
-  int cycles, kind;
+  int cycles, kind, delay;
   longint t_end;
   cycles = ld_plusarg_int("cycles", TB_SMALL ? 12000 : 3500);
-  err_bring_up(ld_plusarg_int("delay", 40), 2901);
+  delay  = ld_plusarg_int("delay", 40);
+  err_bring_up(delay, 2901);
   hd_start();
   // A's short timer expires now and then, and a hold room of half the slots
   // makes each receiver drop flits and send go-back-N naks
@@ -877,7 +879,7 @@ task test_replay_held_random();
   t_end = now + cycles;
   while (now < t_end) begin
     wait_cycles($urandom_range(200, 600) * (TB_SMALL ? 2 : 1));
-    kind = $urandom_range(0, 3);
+    kind = $urandom_range(0, 4);
     case (kind)
       0: begin
         rgl_report::info("phy_ready falls (retraining by the PHY)");
@@ -885,6 +887,13 @@ task test_replay_held_random();
       end
       1: ld_retrain($urandom_range(0, 1));
       2: err_pause(100 * HD_BPF);
+      3: begin
+        // a loss, and retraining while the receiver holds the flits after it
+        phy.ch[$urandom_range(0, 1)].uncorrectable_flits(1);
+        wait_cycles(2 * delay + 8 * HD_BPF + $urandom_range(0, 20));
+        rgl_report::info("phy_ready falls with a hole open (retraining by the PHY)");
+        phy.retrain_now();
+      end
       default: ;
     endcase
   end
