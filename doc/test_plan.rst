@@ -327,8 +327,9 @@ yet, and known means that it runs and fails for a listed known issue.
      - known
    * - replay_held_random
      - uncorrectable flits at 5E-3 both ways under saturating traffic,
-       replay timers of 150 and 300 cycles, ``NAK_RETRY`` 150, a hold room of
-       half the slots, and retrainings by the PHY and by software at random
+       replay timers of 150 and 300 cycles, ``NAK_RETRY`` 150, B holding A's
+       flits with a hold room of half the slots and A holding none of B's
+       (go-back-N naks), and retrainings by the PHY and by software at random
        points, some while a receiver holds flits behind a loss. The slot
        judge checks every slot of both ends, so no resend
        goes out that a nak, a held range, a running go-back-N or the timer

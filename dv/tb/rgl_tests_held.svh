@@ -855,7 +855,8 @@ endtask
 
 // RANDOM ERRORS AND RETRAINS
 // Uncorrectable flits both ways under saturating traffic, with short replay
-// timers and nak retry intervals, a hold room of half the slots, and
+// timers and nak retry intervals, held ranges from B and go-back-N naks
+// from A, and
 // retrainings by the PHY and by software at random points, some of them
 // while a receiver holds flits behind a loss. Every slot of both ends is
 // judged.
@@ -866,14 +867,14 @@ task test_replay_held_random();
   delay  = ld_plusarg_int("delay", 40);
   err_bring_up(delay, 2901);
   hd_start();
-  // A's short timer expires now and then, and a hold room of half the slots
-  // makes each receiver drop flits and send go-back-N naks
+  // A's short timer expires now and then. A holds no flit of B, so B's
+  // losses bring go-back-N naks, while B holds A's flits and frees them
+  // with held ranges.
   hd_set_timer(0, ld_plusarg_int("timer_a", 150));
   hd_set_timer(1, ld_plusarg_int("timer_b", 300));
-  for (int i = 0; i < 2; i++) begin
-    write_reg(i, `RGL_REG_NAK_RETRY, 150);
-    write_reg(i, `RGL_REG_HOLD_ROOM, ld_plusarg_int("hold_room", TB_ROWS / 2));
-  end
+  write_reg(0, `RGL_REG_HOLD_ROOM, ld_plusarg_int("hold_room_a", 511));
+  write_reg(1, `RGL_REG_HOLD_ROOM, ld_plusarg_int("hold_room_b", TB_ROWS / 2));
+  for (int i = 0; i < 2; i++) write_reg(i, `RGL_REG_NAK_RETRY, 150);
   err_saturate(8, 256);
   for (int d = 0; d < 2; d++) phy.ch[d].uncorr_rate = 5.0e-3 / HD_BPF;
   t_end = now + cycles;
@@ -888,8 +889,8 @@ task test_replay_held_random();
       1: ld_retrain($urandom_range(0, 1));
       2: err_pause(100 * HD_BPF);
       3: begin
-        // a loss, and retraining while the receiver holds the flits after it
-        phy.ch[$urandom_range(0, 1)].uncorrectable_flits(1);
+        // a loss of A's flit, and retraining while B holds the flits after it
+        phy.ch[0].uncorrectable_flits(1);
         wait_cycles(2 * delay + 8 * HD_BPF + $urandom_range(0, 20));
         rgl_report::info("phy_ready falls with a hole open (retraining by the PHY)");
         phy.retrain_now();
@@ -919,8 +920,16 @@ task test_replay_held_random();
                         hd_sel_resends[i]
                         ));
   end
-  if (hd_met[0] + hd_met[1] < 1)
-    rgl_report::error("case not reached: expected a go-back-N to meet a freed run, seen none");
+  if (hd_met[0] < 1)
+    rgl_report::error($sformatf(
+                      "%s: case not reached, expected a go-back-N to meet a freed run, seen none",
+                      hd_who(
+                          0
+                      )
+                      ));
+  if (hd_nak_gbn[1] < 1)
+    rgl_report::error($sformatf(
+                      "%s: case not reached, expected a go-back-N nak, seen none", hd_who(1)));
 endtask
 
 // ACKNOWLEDGEMENT AND HELD RANGE IN ONE FLIT
