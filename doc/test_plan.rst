@@ -315,26 +315,25 @@ yet, and known means that it runs and fails for a listed known issue.
      - passes
    * - replay_held_gbn_retrain
      - flit s of A and its selective resend are lost while B frees the flits
-       after s with held ranges, and phy_ready falls with flits after the
+       after s with held ranges, and ``phy_ready`` falls with flits after the
        freed run unacknowledged. The slot judge (below) requires the
        go-back-N after the rise to resend s and then those flits in order,
        passing the freed run without spending a slot, before any new flit
        or NOP. Three rounds, A's replay timer off
-     - known
+     - passes
    * - replay_held_gbn_timer
      - the same loss with A's replay timer at 150 cycles, so the timer's
        go-back-N meets a long freed run. Three rounds
-     - known
+     - passes
    * - replay_held_random
      - uncorrectable flits at 5E-3 both ways under saturating traffic,
        replay timers of 150 and 300 cycles, ``NAK_RETRY`` 150, B holding A's
        flits with a hold room of half the slots and A holding none of B's
-       (go-back-N naks), and retrainings by the PHY and by software at random
-       points, some while a receiver holds flits behind a loss. The slot
-       judge checks every slot of both ends, so no resend
-       goes out that a nak, a held range, a running go-back-N or the timer
-       did not ask for
-     - known
+       (go-back-N naks), and retrainings by the PHY and by software at
+       random points, some while B holds flits behind a loss. The slot judge
+       checks every slot of both ends, so that no resend goes out that a
+       nak, a held range, a running go-back-N or the timer did not ask for
+     - passes
    * - replay_ack_held_resend
      - flit s of A is lost, and B's flits that carry acknowledgement s or a
        nak of s are corrupted up to B's first held range naming s, so that
@@ -342,14 +341,14 @@ yet, and known means that it runs and fails for a listed known issue.
        unacknowledged flit. Its resend must go out in one of the first 16
        slots after its R4, with later held ranges and naks of s corrupted.
        Four rounds
-     - known
+     - passes
    * - replay_nak_freed_ignored
      - after B's held range frees s + 1 to at least s + 2, B's next flit
        with a free message is rewritten to carry a selective nak of s + 2
        (CRC and parity recomputed). A must resend nothing for it and count
        it in ``NAK_IGNORED``, which must read the round number after each
        of six rounds
-     - known
+     - passes
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx
