@@ -16,10 +16,13 @@
 //   its R4 unless the flit is freed first.
 // The judge knows the replay timer's start only as a lower bound (Timers),
 // so it allows a go-back-N from the oldest unacknowledged flit once that
-// bound has passed and never requires one. Two cases the specification
+// bound has passed and never requires one. Three cases the specification
 // leaves open are allowed both ways: a selective resend of the flit that a
-// go-back-N is about to send may or may not count as its step, and a nak for
-// a flit already queued may or may not queue a second resend. A selective
+// go-back-N is about to send may or may not count as its step, a nak for a
+// flit already queued may or may not queue a second resend, and a held
+// range naming a flit already read for a selective resend may or may not
+// queue it again, as the side store keeps two of those flits and which two
+// is not given. A selective
 // request is required only while fewer than HD_STRICT_ROOM others are
 // queued, because the block's queue may still hold entries that an acknowledgement
 // made stale.
@@ -39,7 +42,6 @@ int hd_next[2];  // next new number
 int hd_base[2];  // cumulative acknowledgement point
 longint hd_freed_at[2][TB_SEQ_MOD];  // R4 that freed the flit, -1 while unacknowledged
 bit hd_sel_read[2][TB_SEQ_MOD];  // read for a selective resend since it was sent
-int hd_side[2][2];  // the last two numbers read for a selective resend
 int hd_resends[2][TB_SEQ_MOD];  // resends since it was sent
 bit hd_gbn_run[2];
 bit hd_gbn_must[2];  // the go-back-N is certain, not only allowed by the timer
@@ -202,9 +204,8 @@ function void hd_apply_one(int i, longint r4, bit [9:0] ack, bit [21:0] msg);
       m = hd_base[i] + dm;
       for (x = m + 1; x <= hd_base[i] + dh; x++) hd_free(i, x, r4);
       oldest = hd_first_unacked(i, hd_base[i]);
-      // The last two flits read for a selective resend are in the side
-      // store. An older one may be there too, so its resend is allowed.
-      if (m == oldest && hd_q_find(i, m) < 0 && m != hd_side[i][0] && m != hd_side[i][1]) begin
+      // a flit read for a selective resend may be in the side store
+      if (m == oldest && hd_q_find(i, m) < 0) begin
         hd_held_queued[i]++;
         hd_q_add(i, m, r4, !hd_sel_read[i][hd_ix(m)], "held range");
         if (progress && !hd_sel_read[i][hd_ix(m)]) begin
@@ -340,10 +341,6 @@ function void hd_resend(int i, longint t, int x);
     hd_q_delete(i, k);
     hd_sel_resends[i]++;
     hd_sel_read[i][hd_ix(x)] = 1;
-    if (hd_side[i][0] != x) begin
-      hd_side[i][1] = hd_side[i][0];
-      hd_side[i][0] = x;
-    end
     // the go-back-N may send this flit again or pass on
     if (g == x) hd_gbn_alt[i] = x + 1;
     else if (!hd_gbn_run[i] && x == oldest && hd_timer_due(i, t)) begin
@@ -404,10 +401,6 @@ function void hd_resend(int i, longint t, int x);
     hd_q_delete(i, k);
     hd_sel_resends[i]++;
     hd_sel_read[i][hd_ix(x)] = 1;
-    if (hd_side[i][0] != x) begin
-      hd_side[i][1] = hd_side[i][0];
-      hd_side[i][0] = x;
-    end
     return;
   end
   if (g >= 0) exp = $sformatf("the go-back-N resend of %0d (%s)", hd_ix(g), hd_gbn_why[i]);
@@ -721,7 +714,6 @@ task hd_start();
     hd_next[i] = 0;
     hd_base[i] = 0;
     hd_gbn_alt[i] = -1;
-    hd_side[i] = '{-1, -1};
     hd_rt[i] = `RGL_DEF_REPLAY_TIMER;
     for (int k = 0; k < TB_SEQ_MOD; k++) hd_freed_at[i][k] = -1;
   end
@@ -863,29 +855,32 @@ endtask
 
 // RANDOM ERRORS AND RETRAINS
 // Uncorrectable flits both ways under saturating traffic, with short replay
-// timers and nak retry intervals, a hold room of half the slots, and
-// retrainings by the PHY and by software at random points. Every slot of
-// both ends is judged.
+// timers and nak retry intervals, held ranges from B and go-back-N naks
+// from A, and
+// retrainings by the PHY and by software at random points, some of them
+// while a receiver holds flits behind a loss. Every slot of both ends is
+// judged.
 task test_replay_held_random();
-  int cycles, kind;
+  int cycles, kind, delay;
   longint t_end;
   cycles = ld_plusarg_int("cycles", TB_SMALL ? 12000 : 3500);
-  err_bring_up(ld_plusarg_int("delay", 40), 2901);
+  delay  = ld_plusarg_int("delay", 40);
+  err_bring_up(delay, 2901);
   hd_start();
-  // A's short timer expires now and then, and a hold room of half the slots
-  // makes each receiver drop flits and send go-back-N naks
+  // A's short timer expires now and then. A holds no flit of B, so B's
+  // losses bring go-back-N naks, while B holds A's flits and frees them
+  // with held ranges.
   hd_set_timer(0, ld_plusarg_int("timer_a", 150));
   hd_set_timer(1, ld_plusarg_int("timer_b", 300));
-  for (int i = 0; i < 2; i++) begin
-    write_reg(i, `RGL_REG_NAK_RETRY, 150);
-    write_reg(i, `RGL_REG_HOLD_ROOM, ld_plusarg_int("hold_room", TB_ROWS / 2));
-  end
+  write_reg(0, `RGL_REG_HOLD_ROOM, ld_plusarg_int("hold_room_a", 511));
+  write_reg(1, `RGL_REG_HOLD_ROOM, ld_plusarg_int("hold_room_b", TB_ROWS / 2));
+  for (int i = 0; i < 2; i++) write_reg(i, `RGL_REG_NAK_RETRY, 150);
   err_saturate(8, 256);
   for (int d = 0; d < 2; d++) phy.ch[d].uncorr_rate = 5.0e-3 / HD_BPF;
   t_end = now + cycles;
   while (now < t_end) begin
     wait_cycles($urandom_range(200, 600) * (TB_SMALL ? 2 : 1));
-    kind = $urandom_range(0, 3);
+    kind = $urandom_range(0, 4);
     case (kind)
       0: begin
         rgl_report::info("phy_ready falls (retraining by the PHY)");
@@ -893,6 +888,13 @@ task test_replay_held_random();
       end
       1: ld_retrain($urandom_range(0, 1));
       2: err_pause(100 * HD_BPF);
+      3: begin
+        // a loss of A's flit, and retraining while B holds the flits after it
+        phy.ch[0].uncorrectable_flits(1);
+        wait_cycles(2 * delay + 8 * HD_BPF + $urandom_range(0, 20));
+        rgl_report::info("phy_ready falls with a hole open (retraining by the PHY)");
+        phy.retrain_now();
+      end
       default: ;
     endcase
   end
@@ -918,8 +920,16 @@ task test_replay_held_random();
                         hd_sel_resends[i]
                         ));
   end
-  if (hd_met[0] + hd_met[1] < 1)
-    rgl_report::error("case not reached: expected a go-back-N to meet a freed run, seen none");
+  if (hd_met[0] < 1)
+    rgl_report::error($sformatf(
+                      "%s: case not reached, expected a go-back-N to meet a freed run, seen none",
+                      hd_who(
+                          0
+                      )
+                      ));
+  if (hd_nak_gbn[1] < 1)
+    rgl_report::error($sformatf(
+                      "%s: case not reached, expected a go-back-N nak, seen none", hd_who(1)));
 endtask
 
 // ACKNOWLEDGEMENT AND HELD RANGE IN ONE FLIT
