@@ -184,13 +184,12 @@ class rgl_ref_model;
   bit [15:0] cb_lim[2][$];
   int st_credit_checks[2];
 
-  // CREDITS RETURNED BY EACH RECEIVER, by receiving instance. With
-  // check_returns set, every credit update on phy_tx must carry the pool
-  // size plus the credits returned in the session before the cycle its link
-  // payload was formed (a return in that cycle may wait for the next
-  // update). A beat taken after the session that loaded it onto m_rx
-  // returns nothing.
-  bit check_returns = 0;
+  // CREDITS RETURNED BY EACH RECEIVER, by receiving instance. Every credit
+  // update on phy_tx must carry the pool size plus the credits returned in
+  // the session before the cycle its link payload was formed (a return in
+  // that cycle may wait for the next update). A beat taken after the
+  // session that loaded it onto m_rx returns nothing.
+  bit check_returns = 1;
   longint ret_cyc[2][8][$];  // cycle and running total of each return
   bit [15:0] ret_sum[2][8][$];
   int st_return_checks[2];
@@ -286,11 +285,10 @@ class rgl_ref_model;
   endfunction
 
   // A credit update in a non-init flit of instance i, link payload formed
-  // in f. A limit that holds more than the returns made by f, or fewer than
-  // those made by f - RETURN_LAG, is an error; with exact_returns set, so is
-  // one that misses a return made before f. The largest lag seen is kept.
-  bit exact_returns = 0;
-  localparam int RETURN_LAG = 16;
+  // in f, holds every return made before f and may leave out only those
+  // made in f. A limit that falls short is reported with the cycle whose
+  // returns it does hold, if one of the last LAG_SEARCH cycles matches.
+  localparam int LAG_SEARCH = 64;
   int st_return_lag_max[2];
   int st_return_late[2];
 
@@ -304,28 +302,26 @@ class rgl_ref_model;
     hi   = 16'(pool_size(sel)) + returned_before(i, sel, f + 1);
     st_return_checks[i]++;
     if (got == want || got == hi) return;
-    // how far back the limit stops
     lag = -1;
-    for (int k = 1; k <= RETURN_LAG && lag < 0; k++)
+    for (int k = 1; k <= LAG_SEARCH && lag < 0; k++)
     if (got == 16'(pool_size(sel)) + returned_before(i, sel, f - k)) lag = k;
     if (lag > 0) begin
       st_return_late[i]++;
       if (lag > st_return_lag_max[i]) st_return_lag_max[i] = lag;
     end
-    if (lag < 0 || exact_returns)
-      rgl_report::error($sformatf(
-                        "%s: credit update of select %0d carries limit %0d, expected %0d%s (pool size %0d plus the credits returned in the session before cycle %0d, when its link payload was formed)%s",
-                        who,
-                        sel,
-                        got,
-                        want,
-                        hi != want ? $sformatf(" or %0d", hi) : "",
-                        pool_size(
-                            sel
-                        ),
-                        f,
-                        lag > 0 ? $sformatf("; it holds the returns made before cycle %0d", f - lag) : ""
-                        ));
+    rgl_report::error($sformatf(
+                      "%s: credit update of select %0d carries limit %0d, expected %0d%s (pool size %0d plus the credits returned in the session before cycle %0d, when its link payload was formed)%s",
+                      who,
+                      sel,
+                      got,
+                      want,
+                      hi != want ? $sformatf(" or %0d", hi) : "",
+                      pool_size(
+                          sel
+                      ),
+                      f,
+                      lag > 0 ? $sformatf("; it holds the returns made before cycle %0d", f - lag) : ""
+                      ));
   endfunction
 
   // index of a width by its beats per flit: x16 0, x8 1, x4 2, x2 3, x1 4

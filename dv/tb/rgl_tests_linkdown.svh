@@ -339,10 +339,6 @@ task test_link_down_held_beat();
   longint deadline;
   rounds = ld_plusarg_int("rounds", 6);
   ld_start(2001, ld_plusarg_int("delay", $urandom_range(8, 60)));
-  model.check_returns = 1;
-  // +exact_returns: a return made before the update's link payload was
-  // formed and missing from it is an error too
-  model.exact_returns = $test$plusargs("exact_returns");
   set_traffic(0, 0, 1, 64, 80, -1);
   src[0].enable = 1;
   src[1].enable = 1;
