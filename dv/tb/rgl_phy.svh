@@ -22,6 +22,10 @@ class rgl_phy;
   int own_trainings;
   int requested_trainings;
   bit flush_while_down;  // the channels lose every beat while a phy_link_up is low
+  // cycles from a retrain request to the fall of phy_ready; requests in
+  // between join the one waiting
+  int retrain_lag = 0;
+  longint lag_until = -1;
 
   // beat driven on phy_rx of each instance in the current cycle
   phy_vec_t rx_data[2];
@@ -97,6 +101,14 @@ class rgl_phy;
     if (retrain_at == cyc) begin
       own_trainings++;
       retrain_at = -1;
+      req = 1;
+    end
+    if (req && retrain_lag > 0) begin
+      if (lag_until < 0) lag_until = cyc + retrain_lag;
+      req = 0;
+    end
+    if (lag_until == cyc) begin
+      lag_until = -1;
       req = 1;
     end
     if (req) retrain_now();
