@@ -37,7 +37,9 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   rx_rate_after_stall \
   bad_limit_retrain \
   bad_limit_link_lost_traffic \
-  link_down_held_beat
+  link_down_held_beat \
+  held_repeat_spacing credits_exact_returns reset_one_cycle_a reset_one_cycle_b \
+  bad_limit_consecutive
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
 # macros and their simulation models in dv/models

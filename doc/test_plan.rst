@@ -313,6 +313,44 @@ yet, and known means that it runs and fails for a listed known issue.
        packet once and in order, then B's switch completes once its
        announcements get through
      - passes
+   * - held_repeat_spacing
+     - one flit kept bad at one end's receiver (every copy of its number
+       made uncorrectable) so that a hole stays open, that end's naks lost
+       on the way back, the sender's replay timer off and the nak retry at
+       its longest. Each held range must go out in the first flit sent at
+       or after the last one's send cycle plus ``HELD_REPEAT`` that carries
+       no nak (exactly ``HELD_REPEAT`` cycles apart at x16 on the large
+       build), name the missing number as its flit's acknowledgement and,
+       once the run has arrived, its last number as highest. A software
+       retrain in each round drops ``phy_ready`` with the hole open, and no
+       two held ranges may then be closer than ``HELD_REPEAT``.
+       ``HELD_REPEAT`` 4, 5, 9, 16, 25 and 45, the ends taking turns
+     - known
+   * - credits_exact_returns
+     - bodies of 1 to 4 words both ways, ``m_rx`` taken on 60% of the cycles
+       and the non-posted releases within 6 cycles of the last word or in
+       its cycle. Every credit update must carry the pool size plus every
+       return made before the cycle its link payload was formed, and may
+       leave out only those of that cycle. The reference model makes the
+       same check of every credit update in every top-level test
+     - known
+   * - reset_one_cycle_a, reset_one_cycle_b
+     - ``rst_n`` of one end low for exactly one clock edge, at power-up
+       (the partner has the usual reset) and twice under traffic, once with
+       a packet open on the partner's ``m_rx``. In the first cycle after
+       reset ``phy_tx_valid``, ``phy_retrain`` and ``irq`` are low and
+       ``phy_lane_idle`` is zero, ``phy_retrain`` is high in the second
+       cycle only, an APB read set up in the first cycle completes, and
+       the link comes back and carries traffic with every bound assertion
+       on
+     - known
+   * - bad_limit_consecutive
+     - ``BAD_LIMIT`` 1 at one end and three bad flits in a row towards it,
+       with the PHY model lowering ``phy_ready`` 12 cycles after a request.
+       ``phy_retrain`` must be high in exactly R5 of each of the three
+       flits (three cycles running on the large build, four cycles apart on
+       the small build) and ``RETRAINS`` must count three. Once for each end
+     - known
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx

@@ -91,6 +91,11 @@ class rgl_tests extends rgl_env;
       "rx_rate_after_stall": test_rx_rate_after_stall();
       "bad_limit_retrain": test_bad_limit_retrain();
       "bad_limit_link_lost_traffic": test_bad_limit_link_lost_traffic();
+      "held_repeat_spacing": test_held_repeat_spacing();
+      "credits_exact_returns": test_credits_exact_returns();
+      "reset_one_cycle_a": test_reset_one_cycle(0);
+      "reset_one_cycle_b": test_reset_one_cycle(1);
+      "bad_limit_consecutive": test_bad_limit_consecutive();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -430,4 +435,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_cover.svh"
   `include "rgl_tests_linkdown.svh"
   `include "rgl_tests_bad_limit.svh"
+  `include "rgl_tests_exact.svh"
 endclass
