@@ -133,6 +133,7 @@ task test_held_repeat_spacing();
     src[tx].enable = 0;
     // flits after the hole that the receiver holds: the sender's last new
     // flit is the highest once it has arrived
+    while (model.q_w[tx].size() != 0) wait_cycles(1);
     wait_cycles(2 * TB_TX_LATENCY + 16);
     h = (model.tx_next_seq[tx] + TB_SEQ_MOD - 1) % TB_SEQ_MOD;
     settle = now + delay + 40;
