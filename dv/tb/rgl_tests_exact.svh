@@ -456,6 +456,7 @@ task test_reset_one_cycle(int i);
     fork
       xt_reset_outputs(i, $sformatf("reset %0d under traffic", k));
     join_none
+    rgl_report::info($sformatf("rst_n of %s low in cycle %0d only", rgl_ref_model::inst(i), now + 1));
     reset_instance(i, 0);
     xt_retrain_after_reset(i, $sformatf("reset %0d under traffic", k));
     wait_link(20000, $sformatf("one-cycle reset %0d of %s", k, rgl_ref_model::inst(i)));
