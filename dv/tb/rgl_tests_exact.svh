@@ -450,7 +450,7 @@ task test_reset_one_cycle(int i);
   src[0].enable = 1;
   src[1].enable = 1;
   for (int k = 0; k < 2; k++) begin
-    wait_cycles($urandom_range(300, 900));
+    wait_cycles($urandom_range(200, 600));
     if (k == 1)
       for (int t = 0; t < 2000 && !snk[1-i].parser.open; t++) wait_cycles(1);
     fork
