@@ -101,6 +101,11 @@ class rgl_tests extends rgl_env;
       "replay_held_random": test_replay_held_random();
       "replay_ack_held_resend": test_replay_ack_held_resend();
       "replay_nak_freed_ignored": test_replay_nak_freed_ignored();
+      "held_repeat_spacing": test_held_repeat_spacing();
+      "credits_exact_returns": test_credits_exact_returns();
+      "reset_one_cycle_a": test_reset_one_cycle(0);
+      "reset_one_cycle_b": test_reset_one_cycle(1);
+      "bad_limit_consecutive": test_bad_limit_consecutive();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -442,4 +447,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_bad_limit.svh"
   `include "rgl_tests_replay_rules.svh"
   `include "rgl_tests_held.svh"
+  `include "rgl_tests_exact.svh"
 endclass
