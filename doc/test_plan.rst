@@ -400,7 +400,7 @@ yet, and known means that it runs and fails for a listed known issue.
        retrain in each round drops ``phy_ready`` with the hole open, and no
        two held ranges may then be closer than ``HELD_REPEAT``.
        ``HELD_REPEAT`` 4, 5, 9, 16, 25 and 45, the ends taking turns
-     - known
+     - passes
    * - credits_exact_returns
      - bodies of 1 to 4 words both ways, ``m_rx`` taken on 60% of the cycles
        and the non-posted releases within 6 cycles of the last word or in
@@ -408,7 +408,7 @@ yet, and known means that it runs and fails for a listed known issue.
        return made before the cycle its link payload was formed, and may
        leave out only those of that cycle. The reference model makes the
        same check of every credit update in every top-level test
-     - known
+     - passes
    * - reset_one_cycle_a, reset_one_cycle_b
      - ``rst_n`` of one end low for exactly one clock edge, at power-up
        (the partner has the usual reset) and twice under traffic, once with
@@ -418,20 +418,19 @@ yet, and known means that it runs and fails for a listed known issue.
        cycle only, an APB read set up in the first cycle completes, and
        the link comes back and carries traffic with every bound assertion
        on
-     - known
+     - passes
    * - bad_limit_consecutive
      - ``BAD_LIMIT`` 1 at one end and three bad flits in a row towards it,
        with the PHY model lowering ``phy_ready`` 12 cycles after a request.
        ``phy_retrain`` must be high in exactly R5 of each of the three
        flits (three cycles running on the large build, four cycles apart on
        the small build) and ``RETRAINS`` must count three. Once for each end
-     - known
+     - passes
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx
-       latency 7 and Rx latency 9 from the first beat. Those that do not
-       pass on it yet are listed under known issues in the README
-     - known
+       latency 7 and Rx latency 9 from the first beat
+     - passes
 
 Slot judge
 ~~~~~~~~~~

@@ -361,7 +361,7 @@ endtask
 // CROSSING REQUESTS FOR THE SAME WIDTH
 // Both ends request the same width in one cycle, without and with the
 // priority flag. Interface specification, L0p: two crossing requests for the
-// same width with the same priority flag both win, the link changes once and
+// same width both win, whatever their priority flags, the link changes once and
 // each end counts its own request done. Both ends must end at the requested
 // width, each count done and nothing rejected or abandoned, with last
 // outcomes to match.
