@@ -245,8 +245,11 @@ hold decision, so that no adder follows the decision on the path from the
 received link payload.
 
 The unpacker returns credits per pool as ``up_ret_hdr`` (packets) and
-``up_ret_data`` (body words) once a packet's last word has left ``m_rx``. Flow
-control returns non-posted header credits on ``m_rx_np_done`` instead.
+``up_ret_data`` (body words) in the cycle a packet's last word leaves
+``m_rx``, summed straight from the ``m_rx`` output register. Flow control
+returns non-posted header credits on ``m_rx_np_done`` instead. It loads its
+message register with each limit plus the returns of the same cycle, so an
+update formed in cycle *F* holds every return made up to *F* - 1.
 
 Receive prefix parse
 ~~~~~~~~~~~~~~~~~~~~
