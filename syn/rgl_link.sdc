@@ -1,6 +1,8 @@
 # CLOCK
-# Times are in ps, the unit of the ASAP7 libraries. 437.5 MHz.
-set clk_period 2286
+# Times are in ps, the unit of the ASAP7 libraries. 437.5 MHz is
+# 2285.7143 ps; the period is written as a plain number, rounded down, because
+# the flow reads clk_period from this line as text.
+set clk_period 2285.714
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT BUDGETS
