@@ -135,12 +135,21 @@ pnr_report_cmd = cd $(ROOT) && syn/layout_report.sh lanes$(1)-$(2) $(call pnr_re
 
 # ROUTED EQUIVALENCE
 # The routed module takes the place of its synthesized one in a copy of the
-# netlist, and equiv.sh proves that module alone against the RTL.
+# netlist, and equiv.sh proves that module alone against the RTL. The router
+# writes a unit flat, so the kept modules below it (the lookup levels of the
+# parse) leave the copy with it, unless a module outside still instantiates
+# them. The netlist is read three times: module names, instances, copy.
+pnr_drop = FNR == 1 { pass++ } $$1 == "module" { n = $$2; sub(/\(.*/, "", n) } \
+  pass == 1 && $$1 == "module" { known[n] = 1 } pass == 2 && $$1 == "module" { parent = n; next } \
+  pass == 2 && ($$1 in known) && $$1 != parent { edge[parent " " $$1] = 1 } \
+  pass == 3 && FNR == 1 { drop[m] = 1; \
+    do { more = 0; for (e in edge) { split(e, x, " "); if (drop[x[1]] && !drop[x[2]]) { drop[x[2]] = 1; more = 1 } } } while (more); \
+    do { more = 0; for (e in edge) { split(e, x, " "); if (!drop[x[1]] && drop[x[2]] && x[2] != m) { drop[x[2]] = 0; more = 1 } } } while (more) } \
+  pass == 3 && $$1 == "module" { skip = drop[n] } pass == 3 && !skip { print } pass == 3 && $$1 == "endmodule" { skip = 0 }
 pnr_equiv_dir = $(PNR_DIR)/equiv/lanes$(1)/$(2)
 pnr_equiv_cmd = cd $(ROOT) && d=$(call pnr_equiv_dir,$(1),$(2)) && rm -rf $$d && mkdir -p $$d/net && \
   routed=$(call pnr_results,$(1),$(2))/6_final.v && [ -s $$routed ] && \
-  awk -v m=$(2) '$$1 == "module" { n = $$2; sub(/\(.*/, "", n); drop = n == m } !drop { print } \
-    $$1 == "endmodule" { drop = 0 }' $(call synth_dir,$(1))/rgl_link.v >$$d/net/rgl_link.v && \
+  net=$(call synth_dir,$(1))/rgl_link.v && awk -v m=$(2) '$(pnr_drop)' $$net $$net $$net >$$d/net/rgl_link.v && \
   cat $$routed >>$$d/net/rgl_link.v && \
   EQUIV_JOBS=$(2) tools/equiv.sh $(1) $$d/net $$d/jobs $(EQUIV_THREADS) \
     $(CELL_LIBS) -- $(MACRO_LIBS) -- $(MACRO_PORTS) -- $(RTL_SOURCES)
