@@ -33,6 +33,14 @@ export PLACE_DENSITY = 0.60
 # Units with wide ports have more pins than every second track of a die sized
 # by its cells holds, so pins take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# The large build's CRC and parity trees need more routing than a die at 45%
+# holds: global routing ended with 73% of the die above capacity, up to 134%,
+# with the placer already at its densest. The die is made half as large
+# again, and the lower density spreads the cells over it.
+ifeq ($(DESIGN_NAME) $(FLOW_VARIANT),rgl_tx_protect lanes16)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.40
+endif
 
 # TIMING REPAIR
 # Every failing end is repaired, not only the worst share of them.
