@@ -85,8 +85,12 @@ module rgl_replay_checker #(
     end
   end
 
+  // A reset has no minimum length, so the cycle after a one-cycle reset compares
+  // with the state before it and is left out.
   a_row_freed_by_ack :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) $past(
+      rst_n
+  ) && !$past(
       link_reset
   ) |-> ($past(
       row_valid_reg
@@ -107,7 +111,9 @@ module rgl_replay_checker #(
   end
 
   a_side_freed_by_ack :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) $past(
+      rst_n
+  ) && !$past(
       link_reset
   ) |-> ($past(
       side_valid_reg
@@ -266,10 +272,10 @@ module rgl_replay_checker #(
   wire [SeqW-1:0] nak_dist = SeqW'(nak_seq - base_reg);
   wire nak_taken = nak_sel && nak_dist < span && !held_acked[nak_seq] &&
       !(ack_dist <= span && nak_dist < ack_dist) && queue_count_reg < 5'(NakSlots);
-  // a held range that queues the resend of the oldest flit counts as its nak
+  // a held range that queues the resend of the oldest flit counts as its nak,
+  // which names the oldest flit that its own ack leaves
   wire [SeqW-1:0] missing_seq = lp_msg[`RGL_HELD_MISSING];
-  wire held_taken = held_resend && !held_acked[missing_seq] && !(ack_dist <= span && ack_dist != 0)
-      && queue_count_reg < 5'(NakSlots);
+  wire held_taken = held_resend && !held_acked[missing_seq] && queue_count_reg < 5'(NakSlots);
   wire [SeqW-1:0] taken_seq = nak_taken ? nak_seq : missing_seq;
 
   logic [Trackers-1:0] track_valid;

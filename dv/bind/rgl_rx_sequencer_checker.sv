@@ -20,6 +20,9 @@ module rgl_rx_sequencer_checker #(
     input logic                  upk_valid,
     input logic [`RGL_SEQ_W-1:0] seq,
     input logic [`RGL_SEQ_W-1:0] commit_reg,
+    input logic [`RGL_SEQ_W-1:0] commit_probe_reg,
+    input logic [`RGL_SEQ_W-1:0] run_reg,
+    input logic [`RGL_SEQ_W-1:0] end_probe_reg,
     input logic [`RGL_SEQ_W-1:0] held_lo,
     input logic [`RGL_SEQ_W-1:0] held_hi,
     input logic                  load_held,
@@ -29,6 +32,19 @@ module rgl_rx_sequencer_checker #(
 );
 
   localparam int SeqW = `RGL_SEQ_W;
+
+  // RESET GUARD
+  // The disable condition reads rst_n after the clock edge, so a reset of one cycle has already
+  // ended when the edge that applies it is checked, and the next check sees the reset state.
+  // A property that spans cycles therefore also takes rst_n, sampled, in its antecedent, and
+  // a $past term waits until it reaches back to a cycle after the reset. since_reset counts
+  // the cycles since the last reset or link reset, up to 2.
+  logic [1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset) since_reset <= 2'd0;
+    else if (since_reset != 2'd2) since_reset <= since_reset + 2'd1;
+  end
 
   // next number to deliver
   logic [SeqW-1:0] rp_reg;
@@ -120,6 +136,12 @@ module rgl_rx_sequencer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) SeqW'(commit_reg - rel_reg) <= SeqW'(SLOTS))
   else $error("commit point %0d is beyond the hold slots from %0d", commit_reg, rel_reg);
 
+  a_probes_one_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_probe_reg == SeqW'(commit_reg + 1'b1) && end_probe_reg == SeqW'(run_reg + 1'b1))
+  else $error("probe registers %0d and %0d are not one ahead of %0d and %0d",
+              commit_probe_reg, end_probe_reg, commit_reg, run_reg);
+
   a_commit_held :
   assert property (@(posedge clk) disable iff (!rst_n) commit_gap == '0)
   else $error("number before the commit point %0d is not held", commit_reg);
@@ -137,7 +159,7 @@ module rgl_rx_sequencer_checker #(
   // MESSAGES
   a_msg_stable :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      msg_valid && !msg_taken && !link_reset |=> msg_valid && $stable(
+      msg_valid && !msg_taken && !link_reset && rst_n |=> msg_valid && $stable(
       msg
   ))
   else $error("message changed before it was taken");
@@ -149,7 +171,7 @@ module rgl_rx_sequencer_checker #(
   // DELIVERY, also proved formally at the small build
   a_delivery_shown :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      upk_deliver |-> $past(upk_valid, 2))
+      upk_deliver && since_reset == 2'd2 |-> $past(upk_valid, 2))
   else $error("flit delivered whose words were not shown");
 
   a_arrival_in_order :
@@ -179,6 +201,9 @@ bind rgl_rx_sequencer rgl_rx_sequencer_checker #(
     .upk_valid     (upk_valid),
     .seq           (seq),
     .commit_reg    (commit_reg),
+    .commit_probe_reg(commit_probe_reg),
+    .run_reg       (run_reg),
+    .end_probe_reg (end_probe_reg),
     .held_lo       (held_msg[`RGL_HELD_MISSING]),
     .held_hi       (held_msg[`RGL_HELD_HIGH]),
     .load_held     (load_held),
