@@ -47,7 +47,7 @@ announcement, was reviewed only after its RTL had been written.
    * - F3
      - The one-flit carry loop of the prefix parse chains up to 59 adds (all
        padding) or 29 (4-byte packets) in one cycle at x16, about 32 ns
-       against 2,286 ps.
+       against 2,285.7 ps.
      - serious
      - Two earlier stages compute the exit carry and prefix mask for all 60
        entry offsets by pointer doubling. The loop stage only selects them by

@@ -83,7 +83,9 @@ cov_declared = for f in $(COV_POINT_FILES:$(ROOT)/%=%); do \
 .PHONY: coverage coverage-report cov-jobs $(addprefix cov-job-,$(COV_JOB_LIST))
 
 # Each job writes its checks to NAME.out and its exit status to NAME.rc. A job
-# fails on a FAIL line, a status other than 0, or no PASS line at all.
+# fails on a FAIL line, a status other than 0, or no PASS or KNOWN line at all.
+# A run listed in KNOWN_FAIL that fails leaves no data, and its points count
+# only where other runs reach them.
 COV_FIRST = formatter fec ctrl
 COV_JOB_LIST = $(if $(COV_TOP_TESTS),top-build) $(filter $(COV_UNITS),$(COV_FIRST)) \
   $(filter-out $(COV_FIRST),$(COV_UNITS)) $(addprefix top-,$(COV_TOP_TESTS))
@@ -97,7 +99,7 @@ coverage:
 	for j in $(COV_JOB_LIST); do \
 	  cat $(COV_DIR)/$$j.out 2>/dev/null; \
 	  if [ "$$(cat $(COV_DIR)/$$j.rc 2>/dev/null)" != 0 ] || grep -q '^FAIL ' $(COV_DIR)/$$j.out || \
-	    ! grep -q '^PASS ' $(COV_DIR)/$$j.out; then echo "FAIL cov-job-$$j"; st=1; fi; \
+	    ! grep -q -E '^(PASS|KNOWN) ' $(COV_DIR)/$$j.out; then echo "FAIL cov-job-$$j"; st=1; fi; \
 	done; \
 	echo $$st >$(COV_DIR)/runs.status; \
 	$(MAKE) --no-print-directory coverage-report

@@ -594,11 +594,22 @@ module tb;
   end
 
   // CREDITS AND EVENTS
+  // A beat returns its credits in the cycle it leaves, at the same edge at
+  // which the monitor counts what it owes, so the two are compared at the
+  // falling edge, whatever order the simulator runs the two blocks in.
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < 4; p++) begin
         got_hdr[p] += ret_hdr[4*p+:4];
         got_data[p] += ret_data[12*p+:12];
+      end
+      if (ev_protocol) got_protocol++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < 4; p++) begin
         if (got_hdr[p] > exp_hdr[p] || got_data[p] > exp_data[p])
           fail($sformatf(
                "pool %0d credits returned early: %0d/%0d headers %0d/%0d words",
@@ -609,7 +620,6 @@ module tb;
                exp_data[p]
                ));
       end
-      if (ev_protocol) got_protocol++;
     end
   end
 
