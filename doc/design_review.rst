@@ -772,5 +772,5 @@ are answered in the microarchitecture notes as the RTL does them.
      - A ``REPLAY_TIMER`` shorter than a slot expires late, as the flit is
        known to be new only at its row write.
      - minor
-     - Not changed. Listed under known issues.
+     - Not changed. The Registers table gives 1 to 15 as not supported.
      - none

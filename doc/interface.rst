@@ -989,8 +989,10 @@ Transmitter
 * Held range. A good flit's held range frees every unacknowledged flit after
   missing up to and including highest. A held range whose missing number or
   highest is outside the unacknowledged span, or whose highest is not after
-  its missing number, is ignored. A held range whose missing number is the
-  oldest unacknowledged flit also queues a selective resend of that flit,
+  its missing number, is ignored. A range whose missing number is before
+  its own flit's acknowledgement and whose highest is not is never sent by a
+  partner that keeps this specification, and its outcome is free. A held
+  range whose missing number is the oldest unacknowledged flit also queues a selective resend of that flit,
   as a selective nak would, unless the flit is already queued or in the side
   store. The receiver names a flit as missing only while it lacks it, so this
   repairs a lost nak, and once the resend has copied the flit to the side
@@ -1132,8 +1134,9 @@ op         name          meaning                                      fields
   + ``L0P_ACK_LIMIT``. An answer that cannot be sent by then is not sent.
   The answer to a partner's request is a reject when its width code is one
   the build lacks (3 on the small build), and an ack otherwise. A request
-  that takes effect while a change is in progress at this end gets no
-  answer.
+  that takes effect while this end's answer to an earlier request waits to
+  be sent, or from the agreement of a change until this end's transmitter
+  switches or the change is abandoned, gets no answer.
 * The abandon timer starts in the cycle the block's own request is sent. If
   no ack or reject has taken effect before start + ``L0P_ABANDON_LIMIT``, the
   request is abandoned in that cycle and ``L0P_ABANDONED`` counts it. A reject
@@ -1253,7 +1256,8 @@ value from *t* + 1.
      - expires in start + ``REPLAY_TIMER``, and the first slot whose first
        share cycle is after the expiry starts the go-back-N
    * - nak retry
-     - the cycle the release pointer moves, and its own expiry
+     - the cycle the release pointer moves, its own expiry, and the last
+       cycle in which it is stopped
      - in start + ``NAK_RETRY`` the naks are repeated as given under
        Receiver
    * - held-range repeat
@@ -1330,7 +1334,7 @@ bits read 0.
      - ``REPLAY_TIMER``
      - RW
      - 512
-     - [15:0] replay timer in cycles
+     - [15:0] replay timer in cycles; 1 to 15 are not supported
    * - 0x024
      - ``REPLAY_LIMIT``
      - RW
