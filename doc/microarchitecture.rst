@@ -238,6 +238,16 @@ cycle of the arrivals in the usual case of one gap. Held ranges name either
 ``commit_reg`` and ``run_reg``, or ``top_gap_reg`` and the highest held
 number, and alternate between the two while both exist.
 
+The held-range repeat count runs from the send cycle of the last range. A
+message is taken in T3 of the link-payload share, and its flit's last beat
+leaves a fixed number of cycles later at every width but x1, where the link
+payload is taken in share 14 and leaves with share 15, a cycle later. The
+sequencer follows ``wc_tx_width`` to T2 and T3. A range taken at x1 starts
+the count one lower, and a flit at x1 in T2, which would take the next range
+in the following cycle, adds one to the count that range is due by. Each
+range is then sent from the last one's send cycle plus ``HELD_REPEAT``, also
+across a change of width.
+
 The duplicate test compares the arrival with ``commit_reg``, and the hold
 distance test with the release pointer. The valid-slot count is updated by
 selecting between its two next values (with and without the hold) by the

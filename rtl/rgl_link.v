@@ -461,6 +461,7 @@ module rgl_link #(
       .hold_room        (rg_hold_room),
       .nak_retry        (rg_nak_retry),
       .held_repeat      (rg_held_repeat),
+      .tx_width         (wc_tx_width),
       .fe_flit_words    (fe_flit_words),
       .fe_flit_beat     (fe_flit_beat),
       .fe_flit_count    (fe_flit_count),

@@ -13,6 +13,7 @@ module rgl_rx_sequencer #(
     input wire [            8:0] hold_room,
     input wire [           15:0] nak_retry,
     input wire [            7:0] held_repeat,
+    input wire [`RGL_WIDTH_W-1:0] tx_width,  // transmit framing, T1
 
     // FEC, R2 and R4, a beat a cycle from R2 on the small build
     input wire [(LANES >= 16 ? `RGL_PAY_BITS : `RGL_BEAT_BITS)-1:0] fe_flit_words,
@@ -354,6 +355,25 @@ module rgl_rx_sequencer #(
     end
   end
 
+  // SEND DELAY OF THE TAKING FLIT
+  // At x1 the link payload is taken in share 14 and sent with share 15, a cycle later than at
+  // every other width. The framing width is followed to T3, where the message is taken.
+  reg late_t2_reg;
+  reg late_t3_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_t2_reg <= 1'b0;
+      late_t3_reg <= 1'b0;
+    end else begin
+      late_t2_reg <= (LANES >> tx_width) == 1;
+      late_t3_reg <= late_t2_reg;
+    end
+  end
+
+  wire late_t2 = late_t2_reg;  // a flit that takes a message in the next cycle sends it late
+  wire late_t3 = late_t3_reg;  // the flit that takes one now sends it late
+
   // Both nak pointers trail the release pointer by at most one number, so
   // falling behind is kept in a flag set when the release pointer steps
   // past them. No subtract or add of the release pointer reaches them.
@@ -452,7 +472,8 @@ module rgl_rx_sequencer #(
   wire first_ready = ~commit_held & ~run_behind;
   wire send_top = top_ready & (range_top_reg | ~first_ready);
   wire held_taken = msg_taken & msg_valid_reg & ~msg_nak_reg;
-  wire repeat_due = held_taken ? (held_repeat <= 8'd1) : (repeat_reg >= held_repeat);
+  wire [8:0] repeat_reach = {1'b0, repeat_reg} + {8'd0, late_t2};
+  wire repeat_due = held_taken ? (held_repeat <= 8'd1) : (repeat_reach >= {1'b0, held_repeat});
   wire held_ready = active & (first_ready | top_ready) & repeat_due;
 
   // gbn outstanding ends once its number is held or delivered
@@ -572,12 +593,13 @@ module rgl_rx_sequencer #(
 
       // timers
       // Both read 1 in the cycle after their start, so each compare is true in start + limit.
-      // The repeat count starts when a flit takes a held range, as the flit sends it a fixed
-      // number of cycles later at one width, and runs one ahead, because a range is loaded a
-      // cycle before a flit can take it.
+      // The repeat count is kept as if every flit sent its message a fixed number of cycles
+      // after taking it, the delay at x4. A range taken at x1 goes a cycle later, so its count
+      // starts one lower, and a flit at x1 in T2 adds one to the count it is due by. The count
+      // runs one ahead, because a range is loaded a cycle before a flit can take it.
       if (!gap_open || rel_step || retry_due) retry_reg <= 16'd1;
       else retry_reg <= retry_reg + 1'b1;
-      if (held_taken) repeat_reg <= 8'd2;
+      if (held_taken) repeat_reg <= late_t3 ? 8'd1 : 8'd2;
       else if (repeat_reg != 8'hff) repeat_reg <= repeat_reg + 1'b1;
 
       // message register

@@ -28,7 +28,10 @@ module rgl_rx_sequencer_checker #(
     input logic                  load_held,
     input logic                  msg_valid,
     input logic                  msg_taken,
-    input logic [`RGL_MSG_W-1:0] msg
+    input logic [`RGL_MSG_W-1:0] msg,
+    input logic                  held_taken,
+    input logic                  late_t3,
+    input logic [           7:0] held_repeat
 );
 
   localparam int SeqW = `RGL_SEQ_W;
@@ -164,6 +167,42 @@ module rgl_rx_sequencer_checker #(
   ))
   else $error("message changed before it was taken");
 
+  // HELD-RANGE REPEAT
+  // A flit at x1 sends its message a cycle later after taking it than a flit at any other
+  // width, so take cycle plus that cycle orders the sends. HELD_REPEAT can be written between
+  // two ranges, and the least value over the interval is the spacing that must hold.
+  longint unsigned cycle;
+  longint unsigned held_sent;
+  logic held_seen;
+  logic [7:0] repeat_least;
+  logic [7:0] repeat_bound;
+  longint unsigned held_now;
+
+  assign held_now = cycle + longint'(late_t3);
+  assign repeat_bound = (held_repeat < repeat_least) ? held_repeat : repeat_least;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+    if (!rst_n || link_reset) begin
+      held_seen <= 1'b0;
+      held_sent <= 0;
+      repeat_least <= 8'hff;
+    end else if (held_taken) begin
+      held_seen <= 1'b1;
+      held_sent <= held_now;
+      repeat_least <= held_repeat;
+    end else begin
+      repeat_least <= repeat_bound;
+    end
+  end
+
+  a_held_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      held_taken && held_seen |-> held_now - held_sent >= longint'(repeat_bound))
+  else $error("held range sent %0d cycles after the last, HELD_REPEAT %0d",
+              $sampled(held_now) - $sampled(held_sent), $sampled(repeat_bound));
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({upk_deliver, msg_valid}))
   else $error("control output unknown");
@@ -209,5 +248,8 @@ bind rgl_rx_sequencer rgl_rx_sequencer_checker #(
     .load_held     (load_held),
     .msg_valid     (msg_valid),
     .msg_taken     (msg_taken),
-    .msg           (msg)
+    .msg           (msg),
+    .held_taken    (held_taken),
+    .late_t3       (late_t3),
+    .held_repeat   (held_repeat)
 );

@@ -12,6 +12,7 @@ module rgl_rx_sequencer_formal #(
     input wire [            8:0] hold_room,
     input wire [           15:0] nak_retry,
     input wire [            7:0] held_repeat,
+    input wire [`RGL_WIDTH_W-1:0] tx_width,
 
     input wire [  `RGL_SEQ_W-1:0] fe_flit_tag,
     input wire [`RGL_COUNT_W-1:0] fe_flit_count,
@@ -98,6 +99,7 @@ module rgl_rx_sequencer_formal #(
       .hold_room    (hold_room),
       .nak_retry    (nak_retry),
       .held_repeat  (held_repeat),
+      .tx_width     (tx_width),
       .fe_flit_words(fe_flit_words),
       .fe_flit_beat (fe_flit_beat),
       .fe_flit_count(flit_count),

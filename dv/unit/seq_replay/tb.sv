@@ -34,6 +34,7 @@ module tb;
   // FRAMING, share index at T1, T2 and T3
   logic [3:0] share;
   logic [3:0] last_share;
+  logic [`RGL_WIDTH_W-1:0] tx_width;  // width code of the share count
   logic [3:0] share_t2;
   logic [3:0] share_t3;
   int unsigned shares;
@@ -147,6 +148,7 @@ module tb;
       .hold_room    (hold_room),
       .nak_retry    (16'(NAK_RETRY)),
       .held_repeat  (8'd8),
+      .tx_width     (tx_width),
       .fe_flit_words(fe_words),
       .fe_flit_beat (fe_beat),
       .fe_flit_count(fe_count),
@@ -538,6 +540,7 @@ module tb;
     last_share = 4'(shares - 1);
     lp_share = (SMALL && shares == 16) ? 4'd14 : last_share;
     beat_shares = shares / 4;
+    tx_width = `RGL_WIDTH_W'($clog2(SMALL ? shares / 4 : shares));
     hold_room = 9'd8;
     replay_limit = 8'd4;
     rst_n = 1'b0;
