@@ -401,6 +401,20 @@ yet, and known means that it runs and fails for a listed known issue.
        two held ranges may then be closer than ``HELD_REPEAT``.
        ``HELD_REPEAT`` 4, 5, 9, 16, 25 and 45, the ends taking turns
      - passes
+   * - held_repeat_width
+     - the hole of ``held_repeat_spacing`` kept open while the end that
+       sends the held ranges requests changes of width, each after a random
+       wait of up to 63 cycles. Every held range must go out in the first
+       flit without a nak sent at or after the last one's send cycle plus
+       ``HELD_REPEAT``, also where the two flits have different widths, and
+       each change must give at least one such pair. On the small build
+       ``HELD_REPEAT`` 25 (x1 to x4 and x1 to x2 each give a flit sent 24
+       cycles after the last range), 32 (x4 to x1 and x2 to x1 can give an
+       x1 flit sent exactly 32 cycles after it) and 17, with pairs from x1
+       to x4, x4 to x1, x1 to x2 and x2 to x1 required. On the large build
+       25, 32 and 9 among x16, x8, x4 and x2. Three rounds, the ends taking
+       turns
+     - passes
    * - credits_exact_returns
      - bodies of 1 to 4 words both ways, ``m_rx`` taken on 60% of the cycles
        and the non-posted releases within 6 cycles of the last word or in
