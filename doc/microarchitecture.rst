@@ -246,7 +246,12 @@ sequencer follows ``wc_tx_width`` to T2 and T3. A range taken at x1 starts
 the count one lower, and a flit at x1 in T2, which would take the next range
 in the following cycle, adds one to the count that range is due by. Each
 range is then sent from the last one's send cycle plus ``HELD_REPEAT``, also
-across a change of width.
+across a change of width. Width control follows the same two widths for its
+L0p timers: the abandon count of a request taken at x1 starts one lower, and
+an answer is offered or dropped by the send delay of a flit that would take
+it in the next cycle. The framing width alone would be wrong for the last
+flit before a switch, which is still in T2 and T3 when the framing already
+runs at the new width.
 
 The duplicate test compares the arrival with ``commit_reg``, and the hold
 distance test with the release pointer. The valid-slot count is updated by

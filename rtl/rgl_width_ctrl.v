@@ -239,10 +239,25 @@ module rgl_width_ctrl #(
   wire late_ack = rx_ack & (state_reg == ST_IDLE) & legal(rx_code);
   // Cycles from msg_taken to the last beat on phy_tx_data: the link payload rides in the last
   // share at every width but x1, where two shares follow it. The small build's striper sends a
-  // share three cycles later than the large build's.
+  // share three cycles later than the large build's. A message is taken in T3, so the widths
+  // of the shares in T2 and T3 decide, not the framing width, which is ahead of them by up
+  // to two cycles after a switch.
   localparam [16:0] STRIPE_DELAY = (LANES >= 16) ? 17'd0 : 17'd3;
-  wire x1 = ((LANES >> width_now) == 1);
-  wire [16:0] send_delay = (x1 ? 17'd2 : 17'd1) + STRIPE_DELAY;
+  localparam [16:0] BASE_DELAY = 17'd1 + STRIPE_DELAY;
+  reg late_t2_reg;  // a flit that takes a message in the next cycle sends it a cycle later
+  reg late_t3_reg;  // so does the flit that takes one now
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_t2_reg <= 1'b0;
+      late_t3_reg <= 1'b0;
+    end else begin
+      late_t2_reg <= (LANES >> width_now) == 1;
+      late_t3_reg <= late_t2_reg;
+    end
+  end
+
+  wire [16:0] send_delay = BASE_DELAY + {16'd0, late_t2_reg};  // of a take in the next cycle
   wire [`RGL_WIDTH_W-1:0] crossing_code = resolve(target_reg, prio_reg, rx_code, rx_prio);
   // A request for this end's own width is acked as well: after a link loss the two directions
   // can differ, and the change then brings the other one into line.
@@ -364,9 +379,9 @@ module rgl_width_ctrl #(
         end
 
         ST_REQUEST: begin
-          // The count runs from the taken cycle, so the event register rises in the cycle
-          // the request was sent plus abandon_limit.
-          if (request_taken) timer_next = 17'd1;
+          // The count runs from the taken cycle, one lower if the taking flit is at x1, so the
+          // event register rises in the cycle the request was sent plus abandon_limit.
+          if (request_taken) timer_next = late_t3_reg ? 17'd0 : 17'd1;
           else if (req_sent_reg) timer_next = timer_plus;
           if (rx_ack) begin
             own_next = 1'b1;
@@ -395,7 +410,7 @@ module rgl_width_ctrl #(
             answer_code_next = rx_code;
             answer_op_next = answer_op;
             pend_next[MT_ANSWER] = answer_in_time;
-          end else if (req_sent_reg && (timer_plus >= {1'b0, abandon_limit} + send_delay)) begin
+          end else if (req_sent_reg && (timer_plus >= {1'b0, abandon_limit} + BASE_DELAY)) begin
             state_next = ST_IDLE;
             outcome_next = OUT_ABANDONED;
             ev_abandoned_next = 1'b1;

@@ -127,14 +127,20 @@ module rgl_width_ctrl_checker #(
 
   // An ack or reject leaves no later than L0P_ACK_LIMIT cycles after the request it answers took
   // effect: it is sent send_delay cycles after it is taken (two at x1, else one, and three more
-  // on the small build).
+  // on the small build), at the width of the share in T3, two cycles behind the framing.
   wire [`RGL_MSG_W-1:0] rx_msg = rx_lp[`RGL_LP_MSG];
   wire rx_request = rx_lp_valid && rx_good && rx_lp[`RGL_LP_COUNT] <= 6'd59 &&
       link_state == `RGL_LINK_ACTIVE && rx_msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL &&
       rx_msg[`RGL_MSG_SUB] == `RGL_SUB_L0P && rx_msg[`RGL_L0P_OP] == `RGL_L0P_OP_REQ;
   wire answer_taken = msg_valid && msg_taken && (msg[`RGL_L0P_OP] == `RGL_L0P_OP_ACK ||
       msg[`RGL_L0P_OP] == `RGL_L0P_OP_REJECT);
-  wire [16:0] send_delay = (((LANES >> tx_width) == 1) ? 17'd2 : 17'd1) +
+  logic [`RGL_WIDTH_W-1:0] width_t2;
+  logic [`RGL_WIDTH_W-1:0] width_t3;
+  always_ff @(posedge clk) begin
+    width_t2 <= tx_width;
+    width_t3 <= width_t2;
+  end
+  wire [16:0] send_delay = (((LANES >> width_t3) == 1) ? 17'd2 : 17'd1) +
       ((LANES >= 16) ? 17'd0 : 17'd3);
   // A request that arrives while one is being answered (L0p state 2) is not answered, so the
   // answer belongs to the last request before that state.
