@@ -42,7 +42,7 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   gbn_nak_later resend_count_exit \
   replay_held_gbn_retrain replay_held_gbn_timer replay_held_random \
   replay_ack_held_resend replay_nak_freed_ignored \
-  held_repeat_spacing held_repeat_width credits_exact_returns reset_one_cycle_a reset_one_cycle_b \
+  held_repeat_spacing held_repeat_width l0p_request_after_switch credits_exact_returns reset_one_cycle_a reset_one_cycle_b \
   bad_limit_consecutive
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform

@@ -245,6 +245,15 @@ yet, and known means that it runs and fails for a listed known issue.
        abandon in exactly ``L0P_ABANDON_LIMIT`` cycles after the request is
        sent, seen on ``irq`` one cycle later, with every request lost.
      - passes
+   * - l0p_request_after_switch
+     - A's request placed, from its announced switch index, so that it
+       takes effect in the cycle after A's transmitter decides to switch
+       to the narrowest width, and so goes out in the last flit at the old
+       width (checked, or the test fails). With ``L0P_ABANDON_LIMIT`` 40,
+       shorter than any answer, ``irq`` must rise exactly 41 cycles after
+       that flit's last beat. Changes from full width and from the next
+       narrower one (on the small build x4 and x2 to x1)
+     - passes
    * - l0p_corrupt
      - the first announcement of each direction lost (a new index is
        announced and the change completes), then an echo lost (the ends

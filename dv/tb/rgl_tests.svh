@@ -103,6 +103,7 @@ class rgl_tests extends rgl_env;
       "replay_nak_freed_ignored": test_replay_nak_freed_ignored();
       "held_repeat_spacing": test_held_repeat_spacing();
       "held_repeat_width": test_held_repeat_width();
+      "l0p_request_after_switch": test_l0p_request_after_switch();
       "credits_exact_returns": test_credits_exact_returns();
       "reset_one_cycle_a": test_reset_one_cycle(0);
       "reset_one_cycle_b": test_reset_one_cycle(1);
@@ -450,4 +451,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_held.svh"
   `include "rgl_tests_exact.svh"
   `include "rgl_tests_held_width.svh"
+  `include "rgl_tests_l0p_after_switch.svh"
 endclass
