@@ -43,7 +43,8 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   replay_held_gbn_retrain replay_held_gbn_timer replay_held_random \
   replay_ack_held_resend replay_nak_freed_ignored \
   held_repeat_spacing credits_exact_returns reset_one_cycle_a reset_one_cycle_b \
-  bad_limit_consecutive
+  bad_limit_consecutive \
+  timers_across_widths
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
 # macros and their simulation models in dv/models
@@ -58,7 +59,9 @@ endif
 # cov-top-cover_sel_queue_full: under Verilator (make coverage) A's receiver
 # delivers one flit at x2 four cycles after its fixed latency (README, known
 # issues).
-KNOWN_FAIL ?= cov-top-cover_sel_queue_full
+# small-timers_across_widths: after a change from x1 the next held range goes
+# out HELD_REPEAT - 1 cycles after the one sent at x1 (README, known issues).
+KNOWN_FAIL ?= cov-top-cover_sel_queue_full small-timers_across_widths
 export KNOWN_FAIL
 
 # MUTANTS

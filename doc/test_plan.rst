@@ -426,6 +426,20 @@ yet, and known means that it runs and fails for a listed known issue.
        flits (three cycles running on the large build, four cycles apart on
        the small build) and ``RETRAINS`` must count three. Once for each end
      - passes
+   * - timers_across_widths
+     - one flit of one end kept bad at the other end's receiver (every copy
+       made uncorrectable) with ``HELD_REPEAT`` 17, 17, 21 and 30,
+       ``NAK_RETRY`` 6000, ``BAD_LIMIT`` 0 and the replay timers off, while
+       L0p requests of both ends take the link through every ordered pair
+       of widths (six changes on the small build, twelve on the large) and
+       the holding end sends packets. Every pair of held ranges must follow
+       the repeat rule exactly: the next one goes in the first flit without
+       a nak whose last beat is on ``phy_tx`` at or after the last one's
+       send cycle plus ``HELD_REPEAT``. Each crossing of a width change is
+       counted by the widths of the two flits, and credit updates sent at
+       every width are checked by the reference model
+     - passes on the large build, known on the small build (a held range
+       one cycle early after a change from x1)
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx
