@@ -44,7 +44,7 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   replay_ack_held_resend replay_nak_freed_ignored \
   held_repeat_spacing credits_exact_returns reset_one_cycle_a reset_one_cycle_b \
   bad_limit_consecutive \
-  timers_across_widths
+  timers_across_widths timers_nak_retry timers_l0p_widths
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
 # macros and their simulation models in dv/models

@@ -440,6 +440,26 @@ yet, and known means that it runs and fails for a listed known issue.
        every width are checked by the reference model
      - passes on the large build, known on the small build (a held range
        one cycle early after a change from x1)
+   * - timers_nak_retry
+     - the same hole with ``HELD_REPEAT`` 255, the holding end's naks lost on
+       the way and ``NAK_RETRY`` 150, 203, 331 and 177, through every ordered
+       pair of widths. The release pointer cannot move, so the retry
+       expiries are exactly ``NAK_RETRY`` apart. Each repeated nak must go in
+       the first flit without a held range whose link payload is formed at
+       or after its expiry plus one fixed delay, and one offset must fit
+       every nak of a round (it settles to a single cycle)
+     - passes
+   * - timers_l0p_widths
+     - at each width of the build each end requests another width. The
+       partner's answer delay from R4 of the request is measured, then
+       ``L0P_ACK_LIMIT`` takes every value from that delay less one flit's
+       beats less one up to the delay plus one. Every answer must be sent
+       (last beat on ``phy_tx``) within the limit, and every request left
+       unanswered must be abandoned in exactly ``L0P_ABANDON_LIMIT`` (a
+       different value each time) after the cycle it was sent, seen on
+       ``irq`` one cycle later, with the width, ``L0P_STATUS`` and the L0p
+       counters to match
+     - passes
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx

@@ -107,6 +107,8 @@ class rgl_tests extends rgl_env;
       "reset_one_cycle_b": test_reset_one_cycle(1);
       "bad_limit_consecutive": test_bad_limit_consecutive();
       "timers_across_widths": test_timers_across_widths();
+      "timers_nak_retry": test_timers_nak_retry();
+      "timers_l0p_widths": test_timers_l0p_widths();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");

@@ -130,7 +130,7 @@ task test_timers_across_widths();
     bl_set_limit(i, 0);
   end
   packets = xt_plusarg_int("packets", 16);
-  foreach (hrs[v]) tm_held_round(v, rxs[v], hrs[v], seq, delay, packets);
+  foreach (hrs[v]) tm_hole_round(v, rxs[v], hrs[v], 6000, 0, seq, delay, packets);
 
   line = "";
   for (int a = 0; a < TM_WIDTHS; a++)
@@ -172,12 +172,16 @@ task test_timers_across_widths();
   drain(20000);
 endtask
 
-task tm_held_round(int v, int rx, int hr, const ref int seq[$], input int delay, int packets);
+// One round with a hole open at rx while the link goes through seq. The
+// naks of rx are lost on the way when naks_lost is set.
+task tm_hole_round(int v, int rx, int hr, int nak_retry, bit naks_lost, const ref int seq[$],
+                   input int delay, int packets);
   int tx, s, h, base[2], taken[2], from, who;
   longint settle, t0, t1;
   tx = 1 - rx;
   xt_quiet(4000, $sformatf("before round %0d", v));
   write_reg(rx, `RGL_REG_HELD_REPEAT, hr);
+  write_reg(rx, `RGL_REG_NAK_RETRY, nak_retry);
   for (int d = 0; d < 2; d++) begin
     base[d]  = model.st_delivered[d];
     taken[d] = model.st_accepted_pkts[d];
@@ -186,6 +190,7 @@ task tm_held_round(int v, int rx, int hr, const ref int seq[$], input int delay,
   // the hole: the second new flit of tx from now
   s = (model.tx_next_seq[tx] + 1) % TB_SEQ_MOD;
   phy.ch[tx].target(rgl_channel::TGT_SEQ, 1000000, s);
+  if (naks_lost) phy.ch[rx].target(rgl_channel::TGT_NAK, 1000000);
   set_traffic(0, 0, 24, 64, 100, 0);
   src[tx].max_packets = src[tx].generated + packets;
   src[tx].enable = 1;
@@ -213,12 +218,15 @@ task tm_held_round(int v, int rx, int hr, const ref int seq[$], input int delay,
                    hr
                    ));
 
-  // rx sends packets to tx while the widths change
+  // rx sends packets to tx while the widths change. Not with its naks lost:
+  // tx would then hold rx's flits behind each one, and at x1 its held
+  // ranges, at the default HELD_REPEAT, would take every flit and hold back
+  // its L0p echoes.
   src[rx].gap_pct = 40;
   src[rx].len_min = 1;
   src[rx].len_max = 24;
   src[rx].max_packets = -1;
-  src[rx].enable = 1;
+  src[rx].enable = !naks_lost;
   wait_cycles(delay + 4 * hr + 100);
   foreach (seq[k]) begin
     from = l0p_code_of(model.tx_w[0]);
@@ -237,7 +245,8 @@ task tm_held_round(int v, int rx, int hr, const ref int seq[$], input int delay,
                       v,
                       tm_low[0]
                       ));
-  tm_judge_held(v, rx, hr, s, h, settle);
+  if (naks_lost) tm_judge_naks(v, rx, nak_retry, s, settle);
+  else tm_judge_held(v, rx, hr, s, h, settle);
 
   // close the hole: the retrain's go-back-N resends the missing flit
   phy.ch[0].target(rgl_channel::TGT_NONE, 0);
@@ -393,3 +402,370 @@ function void tm_report_updates();
                           ));
   end
 endfunction
+
+// NAK RETRY ACROSS WIDTHS
+// The same hole at rx, with HELD_REPEAT 255 so that held ranges are rare,
+// the naks of rx lost on the way back and NAK_RETRY at the round's value,
+// while the link goes through every ordered pair of widths. The release
+// pointer of rx cannot move, so the retry timer restarts only at its own
+// expiry (Timers, nak retry) and its expiries fall exactly NAK_RETRY cycles
+// apart, whatever the widths. Each expiry names the missing flit again
+// (Receiver), and the nak, which has message priority, goes in the first
+// flit whose link payload is formed at or after the expiry plus a fixed
+// delay of the design, passing over a flit that a held range took (the
+// order between the two is free). The link payload is formed 1 cycle
+// (large) or 4 cycles (small) before the beat that carries byte 236 is on
+// phy_tx, so one cycle earlier still at x1. The check needs no start: the
+// naks sent from a channel delay after the run was sent on (so after the
+// first nak of the hole) are the k-th repeats of one series, and there must be one
+// offset D such that the k-th is in the first such flit formed at or after
+// D + k NAK_RETRY. Each nak narrows the range of D, and a series that
+// leaves no D, or a nak missing or sent between two expiries, fails.
+task test_timers_nak_retry();
+  int retries[$], rxs[$], seq[$], delay, packets;
+  retries = '{150, 203, 331, 177};
+  rxs = '{0, 1, 1, 0};
+  if ($test$plusargs("nak_retry")) begin
+    retries = '{xt_plusarg_int("nak_retry", 150)};
+    rxs = '{xt_plusarg_int("rx", 0)};
+  end
+  if (TB_SMALL) seq = '{2, 1, 0, 1, 2, 0};
+  else seq = '{1, 0, 2, 0, 3, 1, 2, 1, 3, 2, 3, 0};
+  if (max_cycles < 600000) max_cycles = 600000;
+  delay = xt_plusarg_int("delay", $urandom_range(8, 60));
+  err_seed_channels(193);
+  bring_up(delay);
+  model.strict = 0;
+  for (int i = 0; i < 2; i++) begin
+    write_reg(i, `RGL_REG_REPLAY_TIMER, 0);
+    bl_set_limit(i, 0);
+  end
+  packets = xt_plusarg_int("packets", 16);
+  foreach (retries[v]) tm_hole_round(v, rxs[v], 255, retries[v], 1, seq, delay, packets);
+  $display("RESULT nak retry across widths: %0d repeated naks checked, %0d of them in a flit of another width than the one before, %0d series broken",
+           tm_naks_checked, tm_naks_crossed, tm_series_broken);
+  if (tm_series_broken > 0)
+    rgl_report::error($sformatf(
+                      "%0d of %0d series of repeated naks did not follow one NAK_RETRY period, the first break reported above",
+                      tm_series_broken,
+                      retries.size()
+                      ));
+  for (int i = 0; i < 2; i++) begin
+    write_reg(i, `RGL_REG_REPLAY_TIMER, `RGL_DEF_REPLAY_TIMER);
+    write_reg(i, `RGL_REG_NAK_RETRY, `RGL_DEF_NAK_RETRY);
+    write_reg(i, `RGL_REG_HELD_REPEAT, `RGL_DEF_HELD_REPEAT);
+    bl_set_limit(i, `RGL_DEF_BAD_LIMIT);
+  end
+  set_traffic(20, 15, 1, 256, 80, 0);
+  for (int k = 0; k < 2; k++) src[k].max_packets = src[k].generated + 100;
+  run_traffic(max_cycles);
+  drain(20000);
+endtask
+
+int tm_naks_checked;
+int tm_naks_crossed;
+int tm_series_broken;
+
+// cycle in which the link payload of logged flit k of instance i was formed
+function longint tm_formed(int i, int k);
+  return (tm_w[i][k] == 1 ? tm_cyc[i][k] - 1 : tm_cyc[i][k]) - TB_SHARE_LAG + 2;
+endfunction
+
+function void tm_judge_naks(int v, int rx, int n, int s, longint settle);
+  longint lo, hi, old_lo, old_hi, prev_f, f;
+  int m, prev_w, crossed, first_j;
+  bit broken;
+  string who, sent;
+  who = rgl_ref_model::inst(rx);
+  lo = -(64'sd1 << 40);  // D > lo
+  hi = 64'sd1 << 40;  // D <= hi
+  m = 0;
+  prev_f = -1;
+  prev_w = 0;
+  crossed = 0;
+  first_j = -1;
+  broken = 0;
+  sent = "";
+  for (int j = 0; j < tm_cyc[rx].size() && !broken; j++) begin
+    if (tm_is_held(rx, j)) continue;
+    f = tm_formed(rx, j);
+    if (!tm_is_nak(rx, j)) begin
+      prev_f = f;
+      continue;
+    end
+    if (tm_msg[rx][j][`RGL_NAK_GBN] || tm_msg[rx][j][`RGL_NAK_SEQ] != 10'(s)) begin
+      rgl_report::error($sformatf(
+                        "round %0d: %s sent a %s nak of %0d in %s, expected only selective naks of the missing flit %0d",
+                        v,
+                        who,
+                        tm_msg[rx][j][`RGL_NAK_GBN] ? "go-back-N" : "selective",
+                        tm_msg[rx][j][`RGL_NAK_SEQ],
+                        tm_flit_at(
+                            rx, j
+                        ),
+                        s
+                        ));
+      prev_f = f;
+      continue;
+    end
+    // the first nak of the hole goes out when the flit after it is held
+    if (tm_cyc[rx][j] < settle) begin
+      prev_f = f;
+      continue;
+    end
+    if (m < 12) sent = {sent, $sformatf(" %0d", tm_cyc[rx][j])};
+    if (first_j < 0) first_j = j;
+    else if (tm_w[rx][j] != prev_w) crossed++;
+    prev_w = tm_w[rx][j];
+    // due in (lo, hi] + m NAK_RETRY from the naks before; this one moves
+    // the range to after the candidate flit before it and up to its own
+    old_lo = lo;
+    old_hi = hi;
+    if (prev_f >= 0 && prev_f - m * longint'(n) > lo) lo = prev_f - m * longint'(n);
+    if (f - m * longint'(n) < hi) hi = f - m * longint'(n);
+    if (lo >= hi) begin
+      broken = 1;
+      tm_series_broken++;
+      rgl_report::error($sformatf(
+                        "round %0d: cycle %0d: repeated nak %0d of %s (NAK_RETRY %0d) in %s, link payload formed in %0d; the naks before it make it due, with the fixed delay, in one of cycles %0d to %0d, so expected in the first flit without a held range formed at or after that cycle, seen %s",
+                        v,
+                        tm_cyc[rx][j],
+                        m,
+                        who,
+                        n,
+                        tm_flit_at(
+                            rx, j
+                        ),
+                        f,
+                        old_lo + m * longint'(n) + 1,
+                        old_hi + m * longint'(n),
+                        f <= old_lo + m * longint'(n) ? "in an earlier flit" : "in a later flit"
+                        ));
+    end
+    prev_f = f;
+    m++;
+  end
+  tm_naks_checked += m;
+  tm_naks_crossed += crossed;
+  rgl_report::info($sformatf(
+                   "round %0d: %s sent %0d repeated naks of %0d (in cycles%s%s), %0d in a flit of another width than the nak before; offset D in cycles %0d to %0d",
+                   v,
+                   who,
+                   m,
+                   s,
+                   sent,
+                   m > 12 ? " ..." : "",
+                   crossed,
+                   lo + 1,
+                   hi
+                   ));
+  if (!broken && first_j >= 0 &&
+      m < (tm_cyc[rx][tm_cyc[rx].size()-1] - tm_cyc[rx][first_j]) / n - 1)
+    rgl_report::error($sformatf(
+                      "round %0d: %s sent only %0d repeated naks over cycles %0d to %0d with NAK_RETRY %0d",
+                      v,
+                      who,
+                      m,
+                      tm_cyc[rx][first_j],
+                      tm_cyc[rx][tm_cyc[rx].size()-1],
+                      n
+                      ));
+  if (m < 10)
+    rgl_report::error($sformatf(
+                      "round %0d: case not reached, only %0d repeated naks of %s logged, 10 expected", v, m, who));
+endfunction
+
+// L0P ANSWER AND ABANDON TIMERS AT EVERY WIDTH
+// The link is moved to each width of the build in turn, and at each width
+// each end in turn requests another width. Timers: the partner's answer
+// timer starts in R4 of the request, and its ack is sent (last beat on
+// phy_tx) no later than start + L0P_ACK_LIMIT, or not at all; the abandon
+// timer starts in the cycle the request is sent, and with no answer in
+// effect the request is abandoned in start + L0P_ABANDON_LIMIT, which
+// shows on irq (L0P_FAIL) one cycle later. At each width the partner's
+// natural delay k is measured with the default limit, then L0P_ACK_LIMIT
+// takes every value from k minus one flit's beats minus one up to k + 1, so
+// that the answer falls before, at and after the limit over the phases of
+// the width's flits. Every answer sent must be within the limit, and every
+// request left unanswered must be abandoned in exactly the limit, with the
+// width unchanged and the outcome and counters to match. The abandon limit
+// takes a different value for each request.
+int tm_answers;
+int tm_answers_at_limit;
+int tm_unanswered;
+int tm_abandons_checked;
+int tm_l0p_requests;
+
+task test_timers_l0p_widths();
+  int from, back;
+  if (max_cycles < 600000) max_cycles = 600000;
+  fork
+    l0p_irq_watch();
+  join_none
+  err_seed_channels(197);
+  bring_up(xt_plusarg_int("delay", $urandom_range(8, 60)));
+  l0p_read_counts();
+  set_traffic(60, 10, 1, 64, 100, -1);
+  src[0].enable = 1;
+  src[1].enable = 1;
+  tm_log_start();
+  wait_cycles(100);
+  for (int c = 0; c <= TB_NARROWEST; c++) begin
+    from = l0p_code_of(model.tx_w[0]);
+    if (from != c) begin
+      l0p_change(c % 2, c, $sformatf("to %s", l0p_x(c)));
+      l0p_expect_counts(c % 2 == 0, 0, 0, c % 2 == 1, 0, 0, $sformatf("to %s", l0p_x(c)));
+    end
+    wait_cycles(100);
+    // the other width requested: full width from a reduced one, else the narrowest
+    back = c == 0 ? TB_NARROWEST : 0;
+    for (int i = 0; i < 2; i++) tm_answer_sweep(i, c, back);
+  end
+  tm_log_on = 0;
+  for (int i = 0; i < 2; i++) write_reg(i, `RGL_REG_INT_ENABLE, 0);
+  $display("RESULT L0p timers at every width: %0d requests, %0d answered (%0d in exactly L0P_ACK_LIMIT), %0d unanswered, %0d abandons checked to the cycle",
+           tm_l0p_requests, tm_answers, tm_answers_at_limit, tm_unanswered, tm_abandons_checked);
+  if (tm_unanswered == 0 || tm_answers_at_limit == 0)
+    rgl_report::error($sformatf(
+                      "case not reached: %0d answers in exactly the limit and %0d unanswered requests, at least one of each expected",
+                      tm_answers_at_limit,
+                      tm_unanswered
+                      ));
+  l0p_finish_traffic();
+endtask
+
+// first L0p message of op in the log of instance i sent at or after cycle t
+function int tm_sent_after(int i, int op, longint t);
+  for (int k = 0; k < model.l0p_sent[i].size(); k++)
+  if (model.l0p_sent[i][k][`RGL_L0P_OP] == op && model.l0p_sent_cycle[i][k] >= t) return k;
+  return -1;
+endfunction
+
+function int tm_rcvd_after(int i, int op, longint t);
+  for (int k = 0; k < model.l0p_rcvd[i].size(); k++)
+  if (model.l0p_rcvd[i][k][`RGL_L0P_OP] == op && model.l0p_rcvd_cycle[i][k] >= t) return k;
+  return -1;
+endfunction
+
+// width of the flit of instance i sent in cycle t, 0 if none was logged
+function int tm_width_at(int i, longint t);
+  for (int k = tm_cyc[i].size() - 1; k >= 0; k--) if (tm_cyc[i][k] == t) return tm_w[i][k];
+  return 0;
+endfunction
+
+// requests of i at width code c for width code t, with the partner's answer
+// limit swept around its natural delay
+task tm_answer_sweep(int i, int c, int t);
+  int p, k, beats, d;
+  p = 1 - i;
+  beats = tb_beats_of(c);
+  tm_one_request(i, c, t, `RGL_DEF_L0P_ACK_LIMIT, k);
+  if (k < 0) begin
+    rgl_report::error($sformatf(
+                      "%s: request at %s with the default L0P_ACK_LIMIT not answered",
+                      rgl_ref_model::inst(
+                          i
+                      ),
+                      l0p_x(
+                          c
+                      )
+                      ));
+    return;
+  end
+  rgl_report::info($sformatf("%s answers a request at %s in %0d cycles; limit swept from %0d to %0d",
+                             rgl_ref_model::inst(p), l0p_x(c), k, k - beats - 1, k + 1));
+  for (int lim = k - beats - 1; lim <= k + 1; lim++) if (lim > 0) tm_one_request(i, c, t, lim, d);
+  write_reg(p, `RGL_REG_L0P_ACK_LIMIT, `RGL_DEF_L0P_ACK_LIMIT);
+endtask
+
+// One request of i at width code c for width code t with the partner's
+// answer limit lim; delay is the answer's delay from R4, or -1 if none was
+// sent. An answered change is undone by a request of the partner.
+task tm_one_request(int i, int c, int t, int lim, output int delay);
+  int p, abandon, kr, ka, kq, w;
+  longint t0, t_sent, t_r4, t_ans;
+  string what;
+  p = 1 - i;
+  delay = -1;
+  abandon = 200 + (tm_l0p_requests * 7) % 23;
+  tm_l0p_requests++;
+  what = $sformatf("request %0d, %s at %s for %s, L0P_ACK_LIMIT %0d at %s, L0P_ABANDON_LIMIT %0d",
+                   tm_l0p_requests, rgl_ref_model::inst(i), l0p_x(c), l0p_x(t), lim,
+                   rgl_ref_model::inst(p), abandon);
+  write_reg(p, `RGL_REG_L0P_ACK_LIMIT, lim);
+  write_reg(i, `RGL_REG_L0P_ABANDON_LIMIT, abandon);
+  l0p_arm_irq(i, `RGL_INT_L0P_FAIL);
+  wait_cycles($urandom_range(20, 60));
+  t0 = now;
+  l0p_request(i, t, 0);
+  wait_cycles(abandon + 300);
+
+  kq = tm_sent_after(i, `RGL_L0P_OP_REQ, t0);
+  kr = tm_rcvd_after(p, `RGL_L0P_OP_REQ, t0);
+  if (kq < 0 || kr < 0) begin
+    finish($sformatf("%s: request not seen on phy_tx of %s or not received", what,
+                     rgl_ref_model::inst(i)));
+    return;
+  end
+  t_sent = model.l0p_sent_cycle[i][kq];
+  t_r4 = model.l0p_rcvd_cycle[p][kr];
+  ka = tm_sent_after(p, `RGL_L0P_OP_ACK, t_r4 - 8);
+  if (ka < 0) ka = tm_sent_after(p, `RGL_L0P_OP_REJECT, t_r4 - 8);
+  if (ka >= 0 && model.l0p_sent_cycle[p][ka] > t_r4 + abandon + 300) ka = -1;
+
+  if (ka >= 0) begin
+    // ANSWERED
+    t_ans = model.l0p_sent_cycle[p][ka];
+    delay = int'(t_ans - t_r4);
+    w = tm_width_at(p, t_ans);
+    tm_answers++;
+    if (delay == lim) tm_answers_at_limit++;
+    if (delay > lim)
+      rgl_report::error($sformatf(
+                        "%s: cycle %0d: answer of %s sent %0d cycles after the request took effect in %0d (x%0d flit); expected no later than cycle %0d (start + L0P_ACK_LIMIT) or not at all",
+                        what,
+                        t_ans,
+                        rgl_ref_model::inst(
+                            p
+                        ),
+                        delay,
+                        t_r4,
+                        w,
+                        t_r4 + lim
+                        ));
+    l0p_wait_width(t, 3000, what);
+    l0p_out[i] = L0P_OUT_DONE;
+    l0p_expect_status(t, what);
+    l0p_expect_counts(i == 0, 0, 0, i == 1, 0, 0, what);
+    write_reg(p, `RGL_REG_L0P_ACK_LIMIT, `RGL_DEF_L0P_ACK_LIMIT);
+    write_reg(i, `RGL_REG_L0P_ACK_LIMIT, `RGL_DEF_L0P_ACK_LIMIT);
+    l0p_change(p, c, $sformatf("back to %s after %s", l0p_x(c), what));
+    l0p_expect_counts(p == 0, 0, 0, p == 1, 0, 0, $sformatf("back to %s", l0p_x(c)));
+    return;
+  end
+
+  // UNANSWERED: abandoned in exactly the limit
+  tm_unanswered++;
+  tm_abandons_checked++;
+  w = tm_width_at(i, t_sent);
+  if (l0p_irq_rise[i] != t_sent + abandon + 1)
+    rgl_report::error($sformatf(
+                      "%s: cycle %0d: no answer; L0P_FAIL of %s first on irq in cycle %0d, expected %0d (request sent in cycle %0d in an x%0d flit, abandoned in start + L0P_ABANDON_LIMIT %0d = %0d)",
+                      what,
+                      t_sent + abandon + 1,
+                      rgl_ref_model::inst(
+                          i
+                      ),
+                      l0p_irq_rise[i],
+                      t_sent + abandon + 1,
+                      t_sent,
+                      w,
+                      abandon,
+                      t_sent + abandon
+                      ));
+  if (!l0p_both_at(c))
+    rgl_report::error($sformatf("%s: width changed although no answer was sent", what));
+  l0p_out[i] = L0P_OUT_ABANDONED;
+  l0p_expect_status(c, what);
+  l0p_expect_counts(0, 0, i == 0, 0, 0, i == 1, what);
+endtask
