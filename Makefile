@@ -44,7 +44,7 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   replay_ack_held_resend replay_nak_freed_ignored \
   held_repeat_spacing credits_exact_returns reset_one_cycle_a reset_one_cycle_b \
   bad_limit_consecutive \
-  timers_across_widths timers_nak_retry timers_l0p_widths
+  timers_across_widths timers_nak_retry timers_l0p_widths timers_l0p_switch
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
 # macros and their simulation models in dv/models
@@ -61,7 +61,10 @@ endif
 # issues).
 # small-timers_across_widths: after a change from x1 the next held range goes
 # out HELD_REPEAT - 1 cycles after the one sent at x1 (README, known issues).
-KNOWN_FAIL ?= cov-top-cover_sel_queue_full small-timers_across_widths
+# small-timers_l0p_switch: a request sent in the last flit before a switch to
+# x1 is abandoned one cycle after start + L0P_ABANDON_LIMIT (README, known
+# issues).
+KNOWN_FAIL ?= cov-top-cover_sel_queue_full small-timers_across_widths small-timers_l0p_switch
 export KNOWN_FAIL
 
 # MUTANTS

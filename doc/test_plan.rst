@@ -460,6 +460,17 @@ yet, and known means that it runs and fails for a listed known issue.
        ``irq`` one cycle later, with the width, ``L0P_STATUS`` and the L0p
        counters to match
      - passes
+   * - timers_l0p_switch
+     - one end changes the width and the other, while it follows, writes a
+       request for the third width back to back from a set cycle before its
+       own switch flit, so that the request goes in one of its last flits at
+       the old width, its switch flit or a later one. The first end answers
+       nothing in time (``L0P_ACK_LIMIT`` 1), and the request must be
+       abandoned in exactly ``L0P_ABANDON_LIMIT`` after the cycle the last
+       beat of its flit was on ``phy_tx``, seen on ``irq`` one cycle later.
+       Every ordered pair of widths, the ends taking turns
+     - passes on the large build, known on the small build (a request sent
+       in the last flit before a switch to x1 abandoned one cycle late)
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx

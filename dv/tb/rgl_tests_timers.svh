@@ -769,3 +769,186 @@ task tm_one_request(int i, int c, int t, int lim, output int delay);
   l0p_expect_status(c, what);
   l0p_expect_counts(0, 0, i == 0, 0, 0, i == 1, what);
 endtask
+
+// L0P ABANDON AROUND A SWITCH
+// One end (x) changes the width, and while the other end (y) follows, y
+// requests a third width from a chosen cycle before the first beat of its
+// own switch flit, as predicted from its announcement. The request is
+// written back to back from then until just after the switch (a request
+// while a change is in progress is rejected locally, which is no concern
+// here), so it is sent in the first flit y can put it in: the last flits at
+// the old width or the first at the new one, by the offset. x answers no
+// request in time (L0P_ACK_LIMIT 1), so y must abandon in exactly send +
+// L0P_ABANDON_LIMIT, send being the cycle the last beat of the request's
+// flit is on phy_tx at whatever width that flit had, seen on irq one cycle
+// later. The rounds go
+// through every ordered pair of widths, with the ends taking turns and
+// several offsets for each pair.
+int tm_probes_sent;
+int tm_probes_missed;
+int tm_probe_at[3];  // sent before y's switch, in its switch flit, after it
+int tm_probe_last_old;  // sent in the last flit before y's switch
+
+task test_timers_l0p_switch();
+  int seq[$], from, x, y, u, r, bo, offs[$];
+  if (TB_SMALL) seq = '{2, 1, 0, 1, 2, 0};
+  else seq = '{1, 0, 2, 0, 3, 1, 2, 1, 3, 2, 3, 0};
+  if (max_cycles < 800000) max_cycles = 800000;
+  fork
+    l0p_irq_watch();
+  join_none
+  err_seed_channels(199);
+  bring_up(xt_plusarg_int("delay", $urandom_range(8, 60)));
+  set_traffic(60, 10, 1, 64, 100, -1);
+  src[0].enable = 1;
+  src[1].enable = 1;
+  tm_log_start();
+  wait_cycles(100);
+  r = 0;
+  foreach (seq[k]) begin
+    from = l0p_code_of(model.tx_w[0]);
+    bo = tb_beats_of(from);
+    // offsets that put the request in the last flits before the switch, as
+    // found on each build, and in the switch flit
+    if (TB_SMALL) offs = '{bo + 8, 14, 13, 12, 11, 10, 9, 8, 4, 0};
+    else offs = '{bo + 8, 8, 6, 4, 0};
+    foreach (offs[o]) begin
+      // a change away and back again, the probe on the way out
+      x = r % 2;
+      y = 1 - x;
+      u = 0;
+      while (u == from || u == seq[k]) u++;
+      tm_probe_round(r, x, y, from, seq[k], u, offs[o]);
+      r++;
+      if (o + 1 < offs.size()) tm_settle_change(y, from, $sformatf("round %0d, back to %s", r - 1,
+                                                                 l0p_x(from)));
+    end
+  end
+  tm_log_on = 0;
+  for (int i = 0; i < 2; i++) begin
+    write_reg(i, `RGL_REG_INT_ENABLE, 0);
+    write_reg(i, `RGL_REG_L0P_ACK_LIMIT, `RGL_DEF_L0P_ACK_LIMIT);
+    write_reg(i, `RGL_REG_L0P_ABANDON_LIMIT, `RGL_DEF_L0P_ABANDON_LIMIT);
+  end
+  $display("RESULT L0p abandon around a switch: %0d rounds, %0d requests sent and their abandon checked to the cycle (%0d before the sender's switch, %0d of them in its last flit at the old width, %0d in its switch flit, %0d after it), %0d rounds with no request sent",
+           r, tm_probes_sent, tm_probe_at[0], tm_probe_last_old, tm_probe_at[1], tm_probe_at[2],
+           tm_probes_missed);
+  if (tm_probes_sent < r / 2 || tm_probe_last_old == 0 || tm_probe_at[1] == 0)
+    rgl_report::error($sformatf(
+                      "case not reached: %0d of %0d requests around a switch sent, %0d of them in the last flit before the sender's switch and %0d in its switch flit, at least one of each expected",
+                      tm_probes_sent,
+                      r,
+                      tm_probe_last_old,
+                      tm_probe_at[1]
+                      ));
+  l0p_finish_traffic();
+endtask
+
+// a change requested by i to code c, with the other end answering by
+// default, waited for without the outcome checks of l0p_change
+task tm_settle_change(int i, int c, string what);
+  write_reg(1 - i, `RGL_REG_L0P_ACK_LIMIT, `RGL_DEF_L0P_ACK_LIMIT);
+  l0p_request(i, c, 0);
+  l0p_wait_width(c, 4000, what);
+  wait_cycles($urandom_range(40, 120));
+endtask
+
+task tm_probe_round(int r, int x, int y, int c, int t, int u, int off);
+  int abandon, ka, kq, n_ann, w, k_sw;
+  longint t_req, t_ann, t_sw, t_acc, t_sent, limit, sw_first;
+  string what;
+  abandon = 200 + (r * 7) % 23;
+  what = $sformatf("round %0d: %s changes %s to %s, %s requests %s from %0d cycles before its switch",
+                   r, rgl_ref_model::inst(x), l0p_x(c), l0p_x(t), rgl_ref_model::inst(y), l0p_x(u),
+                   off);
+  write_reg(x, `RGL_REG_L0P_ACK_LIMIT, 1);
+  write_reg(y, `RGL_REG_L0P_ACK_LIMIT, `RGL_DEF_L0P_ACK_LIMIT);
+  write_reg(y, `RGL_REG_L0P_ABANDON_LIMIT, abandon);
+  n_ann = model.l0p_sent[y].size();
+  t_req = now;
+  l0p_request(x, t, 0);
+
+  // y's switch flit, from its announcement
+  limit = now + 3000;
+  t_ann = -1;
+  while (t_ann < 0 && now < limit) begin
+    for (int k = n_ann; k < model.l0p_sent[y].size(); k++)
+    if (model.l0p_sent[y][k][`RGL_L0P_OP] == `RGL_L0P_OP_ANNOUNCE) t_ann = model.l0p_sent_cycle[y][k];
+    if (t_ann < 0) wait_cycles(1);
+  end
+  if (t_ann < 0) begin
+    finish($sformatf("%s: no announcement of %s", what, rgl_ref_model::inst(y)));
+    return;
+  end
+  t_sw = t_ann + 1 + 256 - tb_beats_of(c);
+  while (now < t_sw - off) wait_cycles(1);
+
+  // The request is written back to back until shortly after the switch, so
+  // y takes it in the first cycle it can from the start. Writes after that
+  // are rejected locally without touching the one in progress.
+  t_acc = now;
+  while (now < t_sw + 8) write_reg(y, `RGL_REG_L0P_REQUEST, {1'b1, 28'h0, 1'b0, 2'(u)});
+  l0p_arm_irq(y, `RGL_INT_L0P_FAIL);
+  l0p_wait_width(t, 4000, what);
+  while (now < t_acc + abandon + 300) wait_cycles(1);
+
+  kq = tm_sent_after(y, `RGL_L0P_OP_REQ, t_acc);
+  if (kq < 0) begin
+    tm_probes_missed++;
+    rgl_report::info($sformatf("%s: no request sent for the writes from cycle %0d to %0d", what,
+                               t_acc, t_sw + 8));
+    return;
+  end
+  t_sent = model.l0p_sent_cycle[y][kq];
+  w = tm_width_at(y, t_sent);
+  ka = tm_sent_after(x, `RGL_L0P_OP_ACK, t_sent);
+  if (ka < 0) ka = tm_sent_after(x, `RGL_L0P_OP_REJECT, t_sent);
+  if (ka >= 0) begin
+    rgl_report::error($sformatf(
+                      "%s: cycle %0d: %s answered with L0P_ACK_LIMIT 1 (request sent in cycle %0d)",
+                      what,
+                      model.l0p_sent_cycle[x][ka],
+                      rgl_ref_model::inst(
+                          x
+                      ),
+                      t_sent
+                      ));
+    return;
+  end
+  tm_probes_sent++;
+
+  // where the request went, by y's switch as seen on phy_tx
+  sw_first = -1;
+  for (int k = model.sw_cycle[y].size() - 1; k >= 0 && sw_first < 0; k--)
+  if (model.sw_cycle[y][k] > t_req) sw_first = model.sw_cycle[y][k];
+  if (sw_first < 0 || t_sent < sw_first) begin
+    tm_probe_at[0]++;
+    if (sw_first >= 0 && t_sent == sw_first - 1) tm_probe_last_old++;
+  end else if (t_sent < sw_first + tb_beats_of(t)) tm_probe_at[1]++;
+  else tm_probe_at[2]++;
+  rgl_report::info($sformatf(
+                   "%s: written from cycle %0d, sent in cycle %0d (x%0d flit; switch flit's first beat in %0d, predicted %0d), L0P_FAIL on irq from %0d",
+                   what,
+                   t_acc,
+                   t_sent,
+                   w,
+                   sw_first,
+                   t_sw,
+                   l0p_irq_rise[y]
+                   ));
+  if (l0p_irq_rise[y] != t_sent + abandon + 1)
+    rgl_report::error($sformatf(
+                      "%s: cycle %0d: no answer; L0P_FAIL of %s first on irq in cycle %0d, expected %0d (request sent in cycle %0d in an x%0d flit, abandoned in start + L0P_ABANDON_LIMIT %0d = %0d)",
+                      what,
+                      t_sent + abandon + 1,
+                      rgl_ref_model::inst(
+                          y
+                      ),
+                      l0p_irq_rise[y],
+                      t_sent + abandon + 1,
+                      t_sent,
+                      w,
+                      abandon,
+                      t_sent + abandon
+                      ));
+endtask
