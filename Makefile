@@ -44,7 +44,8 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   replay_ack_held_resend replay_nak_freed_ignored \
   held_repeat_spacing credits_exact_returns reset_one_cycle_a reset_one_cycle_b \
   bad_limit_consecutive \
-  timers_across_widths timers_nak_retry timers_l0p_widths timers_l0p_switch
+  timers_across_widths timers_nak_retry timers_l0p_widths timers_l0p_switch \
+  timers_replay_widths
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
 # macros and their simulation models in dv/models
@@ -125,7 +126,8 @@ lint:
 TEST_JOBS ?= $(shell nproc)
 TEST_CHECKS = $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS)) $(addprefix small-,$(TOP_TESTS))
 TEST_FIRST_UNITS = ctrl formatter
-TEST_FIRST_TOP = goodput replay_uncorrectable regs_counters ber_default replay_limit_retrain \
+TEST_FIRST_TOP = timers_l0p_switch timers_across_widths timers_l0p_widths timers_nak_retry \
+  timers_replay_widths goodput replay_uncorrectable regs_counters ber_default replay_limit_retrain \
   l0p_corrupt lane_drop_retrain error_mix review_flag_wait cover_sel_queue_full lp_carrier_loss \
   credits_update_loss review_np_deadlock clean_traffic l0p_timeouts regs_retrain l0p_latency \
   credits_stalled_consumer l0p_retrain_mid l0p_index_wrap credits_np_exhausted \

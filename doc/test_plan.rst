@@ -471,6 +471,18 @@ yet, and known means that it runs and fails for a listed known issue.
        Every ordered pair of widths, the ends taking turns
      - passes on the large build, known on the small build (a request sent
        in the last flit before a switch to x1 abandoned one cycle late)
+   * - timers_replay_widths
+     - every flit of one end acknowledged, then one new flit whose copies
+       are all made uncorrectable at the partner, with the partner's naks
+       lost and ``REPLAY_LIMIT`` 0, sent once the end has sent its
+       announcement and echo of an L0p change, so that the expiries run on
+       across its switch. ``REPLAY_TIMER`` from 120 to 217. The timer starts
+       in the first share cycle of that flit's slot, the first expiry shows
+       on ``irq`` exactly one cycle after it, and after every expiry the
+       first slot whose first share cycle is after it must resend the flit
+       while no other slot does. Every ordered pair of widths, the ends
+       taking turns
+     - passes
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx

@@ -110,6 +110,7 @@ class rgl_tests extends rgl_env;
       "timers_nak_retry": test_timers_nak_retry();
       "timers_l0p_widths": test_timers_l0p_widths();
       "timers_l0p_switch": test_timers_l0p_switch();
+      "timers_replay_widths": test_timers_replay_widths();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");

@@ -18,6 +18,8 @@ longint tm_cyc[2][$];
 bit [21:0] tm_msg[2][$];
 bit [9:0] tm_ack[2][$];
 int tm_w[2][$];
+bit [9:0] tm_seq[2][$];
+int tm_count[2][$];
 longint tm_low[$];  // cycles with phy_ready low at either end
 int tm_updates[2][5];  // credit updates sent, by width index
 
@@ -43,6 +45,8 @@ task tm_monitor();
       tm_msg[i].push_back(lp.msg);
       tm_ack[i].push_back(lp.ack);
       tm_w[i].push_back(model.cur_w[i]);
+      tm_seq[i].push_back(lp.seq);
+      tm_count[i].push_back(lp.count);
       if (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CREDIT)
         tm_updates[i][rgl_ref_model::widx(model.cur_w[i])]++;
     end
@@ -61,6 +65,8 @@ task tm_log_start();
     tm_msg[i].delete();
     tm_ack[i].delete();
     tm_w[i].delete();
+    tm_seq[i].delete();
+    tm_count[i].delete();
   end
   tm_low.delete();
   tm_log_on = 1;
@@ -952,3 +958,216 @@ task tm_probe_round(int r, int x, int y, int c, int t, int u, int off);
                       t_sent + abandon
                       ));
 endtask
+
+// REPLAY TIMER ACROSS WIDTHS
+// Every flit of sender i is acknowledged, then i sends one new flit s, so
+// its replay timer starts in the first share cycle of that flit's slot
+// (Timers: a slot that sends a new flit while none is unacknowledged). Every
+// copy of s is made uncorrectable at the partner p and the naks of p are
+// lost on the way, so no acknowledgement makes progress and nothing but the
+// timer resends s; REPLAY_LIMIT is 0 at i. An L0p change to the round's
+// width is under way, and s is sent once i has sent its announcement and
+// its echo, whose flits must not be lost, so the expiries run on across the
+// switch of i.
+// The timer expires in start + k REPLAY_TIMER for every k, and each time
+// the first slot whose first share cycle is after the expiry starts the
+// go-back-N, which resends s alone. A slot's first share cycle is 3 cycles
+// (large) or 6 cycles (small) before its first beat, and the flits go back
+// to back, so every slot of i is judged from phy_tx: the slot after each
+// expiry must resend s and every other slot must not. The first expiry
+// must also show on irq (INT_STATUS bit 3) in the cycle after it.
+int tm_expiries;
+int tm_expiries_crossed;
+int tm_replay_bad;
+
+task test_timers_replay_widths();
+  int seq[$], from, i, tmr;
+  if (TB_SMALL) seq = '{2, 1, 0, 1, 2, 0};
+  else seq = '{1, 0, 2, 0, 3, 1, 2, 1, 3, 2, 3, 0};
+  if (max_cycles < 600000) max_cycles = 600000;
+  fork
+    l0p_irq_watch();
+  join_none
+  err_seed_channels(201);
+  bring_up(xt_plusarg_int("delay", $urandom_range(8, 60)));
+  model.strict = 0;
+  for (int k = 0; k < 2; k++) begin
+    bl_set_limit(k, 0);
+    write_reg(k, `RGL_REG_REPLAY_LIMIT, 0);
+  end
+  set_traffic(0, 0, 1, 8, 100, 0);
+  tm_log_start();
+  foreach (seq[k]) begin
+    from = l0p_code_of(model.tx_w[0]);
+    i = k % 2;
+    tmr = 120 + (k * 37) % 97;
+    tm_replay_round(k, i, from, seq[k], tmr);
+  end
+  tm_log_on = 0;
+  $display("RESULT replay timer across widths: %0d expiries checked to the slot, %0d of them at another width than the start, %0d off the rule",
+           tm_expiries, tm_expiries_crossed, tm_replay_bad);
+  if (tm_expiries_crossed < seq.size())
+    rgl_report::error($sformatf(
+                      "case not reached: only %0d expiries at another width than the timer's start, %0d expected",
+                      tm_expiries_crossed,
+                      seq.size()
+                      ));
+  for (int k = 0; k < 2; k++) begin
+    write_reg(k, `RGL_REG_INT_ENABLE, 0);
+    write_reg(k, `RGL_REG_REPLAY_TIMER, `RGL_DEF_REPLAY_TIMER);
+    write_reg(k, `RGL_REG_REPLAY_LIMIT, `RGL_DEF_REPLAY_LIMIT);
+    bl_set_limit(k, `RGL_DEF_BAD_LIMIT);
+  end
+  set_traffic(20, 15, 1, 256, 80, 0);
+  for (int k = 0; k < 2; k++) src[k].max_packets = src[k].generated + 100;
+  run_traffic(max_cycles);
+  drain(20000);
+endtask
+
+task tm_replay_round(int r, int i, int c, int t, int tmr);
+  int p, s, n_sent;
+  longint t0, t_end, limit;
+  string what;
+  p = 1 - i;
+  what = $sformatf("round %0d: %s's flit lost, REPLAY_TIMER %0d, %s to %s", r,
+                   rgl_ref_model::inst(i), tmr, l0p_x(c), l0p_x(t));
+  xt_quiet(4000, what);
+  write_reg(i, `RGL_REG_REPLAY_TIMER, tmr);
+  l0p_arm_irq(i, `RGL_INT_REPLAY);
+  wait_cycles(20);
+  // The copies of s would take the L0p messages of i with them, so s goes
+  // out once i has sent its announcement and its echo of the change.
+  n_sent = model.l0p_sent[i].size();
+  l0p_request(r % 4 < 2 ? i : p, t, 0);
+  limit = now + 3000;
+  while (!(tm_op_since(i, `RGL_L0P_OP_ANNOUNCE, n_sent) && tm_op_since(i, `RGL_L0P_OP_ECHO, n_sent))
+         && now < limit)
+    wait_cycles(1);
+  s = model.tx_next_seq[i];
+  phy.ch[i].target(rgl_channel::TGT_SEQ, 1000000, s);
+  phy.ch[p].target(rgl_channel::TGT_NAK, 1000000);
+  t0 = now;
+  src[i].max_packets = src[i].generated + 1;
+  src[i].enable = 1;
+  limit = now + 2000;
+  while (model.tx_next_seq[i] == s && now < limit) wait_cycles(1);
+  src[i].enable = 0;
+  if (model.tx_next_seq[i] == s) begin
+    finish($sformatf("%s: flit %0d not sent", what, s));
+    return;
+  end
+  l0p_wait_width(t, 4000, what);
+  wait_cycles(3 * tmr + 100);
+  t_end = now;
+  tm_judge_replay(what, i, s, tmr, t0, t_end);
+  phy.ch[0].target(rgl_channel::TGT_NONE, 0);
+  phy.ch[1].target(rgl_channel::TGT_NONE, 0);
+  xt_quiet(4000, $sformatf("%s, after the loss", what));
+  write_reg(i, `RGL_REG_REPLAY_TIMER, `RGL_DEF_REPLAY_TIMER);
+endtask
+
+function bit tm_op_since(int i, int op, int from);
+  for (int k = from; k < model.l0p_sent[i].size(); k++)
+  if (model.l0p_sent[i][k][`RGL_L0P_OP] == op) return 1;
+  return 0;
+endfunction
+
+function longint tm_first_share(int i, int k);
+  return tm_cyc[i][k] - 16 / tm_w[i][k] + 1 - TB_SHARE_LAG;
+endfunction
+
+function bit tm_is_resend_of(int i, int k, int s);
+  return tm_count[i][k] != 0 && tm_count[i][k] <= TB_PAY_WORDS && tm_seq[i][k] == 10'(s);
+endfunction
+
+function void tm_judge_replay(string what, int i, int s, int tmr, longint t0, longint t_end);
+  int j0, k, n, bad, w0;
+  longint start, e, sh;
+  string who;
+  who = rgl_ref_model::inst(i);
+  j0 = -1;
+  for (int j = 0; j < tm_cyc[i].size() && j0 < 0; j++)
+  if (tm_cyc[i][j] >= t0 && tm_is_resend_of(i, j, s)) j0 = j;
+  if (j0 < 0) begin
+    rgl_report::error($sformatf("%s: new flit %0d of %s not logged", what, s, who));
+    return;
+  end
+  start = tm_first_share(i, j0);
+  w0 = tm_w[i][j0];
+  k = 1;
+  e = start + tmr;
+  n = 0;
+  bad = 0;
+  if (l0p_irq_rise[i] != e + 1) begin
+    bad++;
+    rgl_report::error($sformatf(
+                      "%s: cycle %0d: REPLAY of %s first on irq in cycle %0d, expected %0d (timer started in cycle %0d, the first share cycle of the x%0d slot of flit %0d, expiry in start + REPLAY_TIMER = %0d)",
+                      what,
+                      e + 1,
+                      who,
+                      l0p_irq_rise[i],
+                      e + 1,
+                      start,
+                      w0,
+                      s,
+                      e
+                      ));
+  end
+  for (int j = j0 + 1; j < tm_cyc[i].size() && tm_cyc[i][j] <= t_end; j++) begin
+    sh = tm_first_share(i, j);
+    if (sh > e) begin
+      n++;
+      if (tm_w[i][j] != w0) tm_expiries_crossed++;
+      if (!tm_is_resend_of(i, j, s)) begin
+        bad++;
+        if (bad <= 3)
+          rgl_report::error($sformatf(
+                            "%s: cycle %0d: expiry %0d of %s's replay timer in cycle %0d (start %0d + %0d REPLAY_TIMER); expected the go-back-N resend of %0d in the first slot whose first share cycle is after it, the x%0d slot with first share cycle %0d, seen %s",
+                            what,
+                            sh,
+                            k,
+                            who,
+                            e,
+                            start,
+                            k,
+                            s,
+                            tm_w[i][j],
+                            sh,
+                            tm_count[i][j] == 0 ? "a NOP" : $sformatf(
+                                "flit %0d", tm_seq[i][j]
+                            )
+                            ));
+      end
+      k++;
+      e = start + longint'(k) * tmr;
+    end else if (tm_is_resend_of(i, j, s)) begin
+      bad++;
+      if (bad <= 3)
+        rgl_report::error($sformatf(
+                          "%s: cycle %0d: resend of %0d by %s in the x%0d slot with first share cycle %0d; expected none before the slot after expiry %0d in cycle %0d (start %0d + %0d REPLAY_TIMER)",
+                          what,
+                          sh,
+                          s,
+                          who,
+                          tm_w[i][j],
+                          sh,
+                          k,
+                          e,
+                          start,
+                          k
+                          ));
+    end
+  end
+  tm_expiries += n;
+  tm_replay_bad += bad;
+  rgl_report::info($sformatf(
+                   "%s: timer started in cycle %0d at x%0d, %0d expiries judged, %0d off the rule",
+                   what,
+                   start,
+                   w0,
+                   n,
+                   bad
+                   ));
+  if (n < 4)
+    rgl_report::error($sformatf("%s: only %0d expiries judged, 4 expected", what, n));
+endfunction
