@@ -1,10 +1,9 @@
 // TIMERS ACROSS WIDTH CHANGES
-// Included into class rgl_tests. Each timer whose start or action is a
-// message being sent is checked to the cycle while L0p changes move the
-// link among every width of the build. A message is sent in the cycle in
-// which the last beat of its flit is on phy_tx_data, at whatever width
-// (Timers), so these checks take the send cycle from the PHY port and never
-// from the width.
+// Included into class rgl_tests. Each timer whose start or action is a flit
+// or message being sent is checked while L0p changes move the link among
+// every width of the build. A message is sent in the cycle in which the
+// last beat of its flit is on phy_tx_data (Timers), so the checks take that
+// cycle from the PHY port, whatever the width of the flit.
 
 localparam int TM_WIDTHS = TB_NARROWEST + 1;
 
@@ -79,11 +78,6 @@ endfunction
 function bit tm_is_nak(int i, int k);
   return tm_msg[i][k][`RGL_MSG_KIND] == `RGL_KIND_CTRL &&
       tm_msg[i][k][`RGL_MSG_SUB] == `RGL_SUB_NAK;
-endfunction
-
-// width code of a lane count: large x16 0 to x2 3, small x4 0 to x1 2
-function int tm_wi(int lanes);
-  return l0p_code_of(lanes);
 endfunction
 
 function string tm_flit_at(int i, int k);
@@ -338,8 +332,8 @@ function void tm_judge_held(int v, int rx, int hr, int s, int h, longint settle)
     end
     if (due < 0) break;
     exact++;
-    wa = tm_wi(tm_w[rx][k]);
-    wb = tm_wi(tm_w[rx][due]);
+    wa = l0p_code_of(tm_w[rx][k]);
+    wb = l0p_code_of(tm_w[rx][due]);
     tm_pairs[wa][wb]++;
     if (wa != wb) crossed++;
     if (next == due) continue;
