@@ -449,6 +449,61 @@ yet, and known means that it runs and fails for a listed known issue.
        flits (three cycles running on the large build, four cycles apart on
        the small build) and ``RETRAINS`` must count three. Once for each end
      - passes
+   * - timers_across_widths
+     - one flit of one end kept bad at the other end's receiver (every copy
+       made uncorrectable) with ``HELD_REPEAT`` 17, 17, 21 and 30,
+       ``NAK_RETRY`` 6000, ``BAD_LIMIT`` 0 and the replay timers off, while
+       L0p requests of both ends take the link through every ordered pair
+       of widths (six changes on the small build, twelve on the large) and
+       the holding end sends packets. Every pair of held ranges must follow
+       the repeat rule exactly: the next one goes in the first flit without
+       a nak whose last beat is on ``phy_tx`` at or after the last one's
+       send cycle plus ``HELD_REPEAT``. Each crossing of a width change is
+       counted by the widths of the two flits, and credit updates sent at
+       every width are checked by the reference model
+     - passes
+   * - timers_nak_retry
+     - the same hole with ``HELD_REPEAT`` 255, the holding end's naks lost on
+       the way and ``NAK_RETRY`` 150, 203, 331 and 177, through every ordered
+       pair of widths. The release pointer cannot move, so the retry
+       expiries are exactly ``NAK_RETRY`` apart. Each repeated nak must go in
+       the first flit without a held range whose link payload is formed at
+       or after its expiry plus one fixed delay, and one offset must fit
+       every nak of a round (it settles to a single cycle)
+     - passes
+   * - timers_l0p_widths
+     - at each width of the build each end requests another width. The
+       partner's answer delay from R4 of the request is measured, then
+       ``L0P_ACK_LIMIT`` takes every value from that delay less one flit's
+       beats less one up to the delay plus one. Every answer must be sent
+       (last beat on ``phy_tx``) within the limit, and every request left
+       unanswered must be abandoned in exactly ``L0P_ABANDON_LIMIT`` (a
+       different value each time) after the cycle it was sent, seen on
+       ``irq`` one cycle later, with the width, ``L0P_STATUS`` and the L0p
+       counters to match
+     - passes
+   * - timers_l0p_switch
+     - one end changes the width and the other, while it follows, writes a
+       request for the third width back to back from a set cycle before its
+       own switch flit, so that the request goes in one of its last flits at
+       the old width, its switch flit or a later one. The first end answers
+       nothing in time (``L0P_ACK_LIMIT`` 1), and the request must be
+       abandoned in exactly ``L0P_ABANDON_LIMIT`` after the cycle the last
+       beat of its flit was on ``phy_tx``, seen on ``irq`` one cycle later.
+       Every ordered pair of widths, the ends taking turns
+     - passes
+   * - timers_replay_widths
+     - every flit of one end acknowledged, then one new flit whose copies
+       are all made uncorrectable at the partner, with the partner's naks
+       lost and ``REPLAY_LIMIT`` 0, sent once the end has sent its
+       announcement and echo of an L0p change, so that the expiries run on
+       across its switch. ``REPLAY_TIMER`` from 120 to 217. The timer starts
+       in the first share cycle of that flit's slot, the first expiry shows
+       on ``irq`` exactly one cycle after it, and after every expiry the
+       first slot whose first share cycle is after it must resend the flit
+       while no other slot does. Every ordered pair of widths, the ends
+       taking turns
+     - passes
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx

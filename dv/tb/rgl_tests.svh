@@ -108,6 +108,11 @@ class rgl_tests extends rgl_env;
       "reset_one_cycle_a": test_reset_one_cycle(0);
       "reset_one_cycle_b": test_reset_one_cycle(1);
       "bad_limit_consecutive": test_bad_limit_consecutive();
+      "timers_across_widths": test_timers_across_widths();
+      "timers_nak_retry": test_timers_nak_retry();
+      "timers_l0p_widths": test_timers_l0p_widths();
+      "timers_l0p_switch": test_timers_l0p_switch();
+      "timers_replay_widths": test_timers_replay_widths();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -452,4 +457,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_exact.svh"
   `include "rgl_tests_held_width.svh"
   `include "rgl_tests_l0p_after_switch.svh"
+  `include "rgl_tests_timers.svh"
 endclass
