@@ -240,6 +240,33 @@ module rgl_flow_control #(
   // return made before the cycle in which tx protect forms its link payload.
   wire [LIMITS*CW-1:0] rx_limit_next_flat;
 
+  // sum and carry out of two 12-bit words
+  function [12:0] low_add;
+    input [11:0] a;
+    input [11:0] b;
+    reg [11:0] gen;
+    reg [11:0] prop;
+    reg [11:0] gen_next;
+    reg [11:0] prop_next;
+    integer bit_index;
+    integer span;
+    begin
+      gen  = a & b;
+      prop = a ^ b;
+      for (span = 1; span < 12; span = span * 2) begin
+        gen_next  = gen;
+        prop_next = prop;
+        for (bit_index = span; bit_index < 12; bit_index = bit_index + 1) begin
+          gen_next[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[bit_index-span]);
+          prop_next[bit_index] = prop[bit_index] & prop[bit_index-span];
+        end
+        gen  = gen_next;
+        prop = prop_next;
+      end
+      low_add = {gen[11], a ^ b ^ {gen[10:0], 1'b0}};
+    end
+  endfunction
+
   genvar gi;
   generate
     for (gi = 0; gi < LIMITS; gi = gi + 1) begin : g_rx_limit
@@ -254,9 +281,10 @@ module rgl_flow_control #(
         assign step = {8'd0, ret_hdr[POOL*4+:4]};
       end
 
-      // The returns arrive late in the cycle from the m_rx output register, so the top bits
-      // only choose between their value and its increment by the carry of the low sum.
-      wire [     12:0] low_sum = {1'b0, limit_reg[11:0]} + {1'b0, run ? step : 12'd0};
+      // The returns arrive late in the cycle from the m_rx output register, so the low bits
+      // take a parallel prefix add, and the top bits only choose between their value and its
+      // increment by the carry of the low sum.
+      wire [     12:0] low_sum = low_add(limit_reg[11:0], run ? step : 12'd0);
       wire [CW-1-12:0] high = limit_reg[CW-1:12];
       wire [CW-1-12:0] high_plus = high + 1'b1;
       wire [   CW-1:0] limit_next = {low_sum[12] ? high_plus : high, low_sum[11:0]};
