@@ -774,3 +774,33 @@ are answered in the microarchitecture notes as the RTL does them.
      - minor
      - Not changed. Listed under known issues.
      - none
+
+
+Change to the same-cycle credit return
+--------------------------------------
+
+The credit return reaches flow control's limit and message registers in the
+cycle a beat leaves ``m_rx``, and on the large build that path missed the
+clock in whole-design synthesis. The fix rewrites only the logic between the
+``m_rx`` output register and those registers, with the same registers holding
+the same values in every cycle, so it was not sent for a review of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 9 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - K1
+     - Large build, whole-design synthesis at 2285.714 ps: the path from the
+       ``m_rx`` output register through the owner select of each end, the
+       sums and the limit add to the message register misses by 103.4 ps.
+     - serious
+     - Each ended packet is counted at its start segment, found from the
+       ends after it, so no owner is selected. The limit add is a parallel
+       prefix add (microarchitecture notes, receive credits).
+     - ``make synth`` (synthesis step), flow control +13.7 ps on the large
+       build; ``credits_exact_returns``, formatter unit test

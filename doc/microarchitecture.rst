@@ -251,6 +251,24 @@ returns non-posted header credits on ``m_rx_np_done`` instead. It loads its
 message register with each limit plus the returns of the same cycle, so an
 update formed in cycle *F* holds every return made up to *F* - 1.
 
+The sums do not match each end to the packet that owns it. Because every
+``m_rx`` beat keeps the segment rules of the specification, a packet that
+starts in the beat ends in it exactly when an end follows in a later
+segment, or in its own segment when it starts at word 0. The packet left
+open by the last beat ends in this one when an end comes before the beat's
+first start, other than an end in a segment whose start is at word 0. Each
+ended packet adds its length + 1 from its own segment's ``m_rx_length``, so
+the words come straight from the register with no select, and the open
+packet adds its registered word count. We keep the pool and word count of
+the last packet started as a beat leaves, as the open packet of the next.
+
+The terms of a pool (up to eight started packets and the open one) go
+through a carry-save tree of full-adder rows and one parallel prefix add.
+Flow control adds the sum to the low 12 bits of each limit with a second
+parallel prefix add, and the carry out picks the top four bits or their
+increment. The path from ``m_rx`` to the message register has no other
+adder and no select of an owner.
+
 Receive prefix parse
 ~~~~~~~~~~~~~~~~~~~~
 
