@@ -126,19 +126,37 @@ row to a free side entry in T3, and from then on held ranges naming that
 flit find it there.
 
 The go-back-N keeps a pointer, and each slot it takes resends the first
-stored flit (row or side entry) at or after the pointer. A search finds that
-flit in one cycle from the row-valid flops and the top bits of each row's
-number. A stored number *n* sets spot ((*n* − *p*) mod 1024) + the row of
-*p*, where *p* is the pointer, and only while *n* − *p* is below 512, so
-numbers behind the pointer set none. For a row this is window *k* · rows +
-*r*, with *k* taken from the top bits of the row's own number, which also
-tells which of the numbers that share the row it holds. Side entries use the
-same formula. The lowest spot set is the nearest stored number, and no row
-is walked. The decision uses only the found bit, an OR of the spots. The
-number, ready later in the cycle, goes to T2 and moves the pointer onto it
+stored flit (row or side entry) at or after the pointer. Every row and side
+entry has a go-back-N flag, which is set while its number *n* lies less than
+512 after the pointer *p* (so (*n* − *p*) mod 1024 < 512), except for *p*
+itself once that flit has been resent. The decision uses only the OR of the
+valid and flag bits, so the pointer never reaches the decision. The flags
+follow the pointer as it moves:
+
+* A restart at a go-back-N nak sets the flag of every number from the nak on
+  and clears the others.
+* Any other restart (timer expiry, retrain), and an ack that passes a waiting
+  pointer, sets every flag, because every stored number then lies ahead.
+* A resend clears the flag of its own row or side entry, unless a go-back-N
+  nak names that flit in the same cycle.
+* A row written in the cycle takes the flag that its number has against the
+  pointer of the next cycle, and a side copy takes the flag of its row.
+
+The flags count only while the go-back-N runs, and a start always restarts a
+go-back-N that is not running, so they need no other upkeep. The replay
+checker compares every flag of a stored flit with the formula in every cycle
+of a go-back-N.
+
+The number to resend is found in the same cycle. Every flagged entry sets the
+spot of its own number, one of 1024, through the top bits of the number its
+row holds, so no spot depends on the pointer. The flagged numbers lie within
+512 after the pointer, so the first is the lowest spot set in the pointer's
+half of the number space, or, if that half has none, the lowest in the other
+half. A tree of pairs searches each half and carries the side entry that set
+the spot with the index. The number goes to T2 and moves the pointer onto it
 with a bit that marks it as resent, so no increment follows the search. A
 go-back-N nak that names that flit in the same cycle clears the bit one cycle
-later, by a compare of registers.
+later, by a compare of registers, and has already kept its flag.
 
 The search reads the registered rows, so an ack or held range that took
 effect in the cycle before is already seen, and a freed run costs no slot.
