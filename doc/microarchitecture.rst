@@ -126,48 +126,58 @@ row to a free side entry in T3, and from then on held ranges naming that
 flit find it there.
 
 The go-back-N keeps a pointer, and each slot it takes resends the first
-stored flit (row or side entry) at or after the pointer. Every row and side
-entry has a go-back-N flag, which is set while its number *n* lies less than
-512 after the pointer *p* (so (*n* − *p*) mod 1024 < 512), except for *p*
-itself once that flit has been resent. The decision uses only the OR of the
-valid and flag bits, so the pointer never reaches the decision. The flags
-follow the pointer as it moves:
+stored flit (row or side entry) at or after its position: the pointer, or the
+number after it once the pointer's own flit has been resent (the resent bit).
+Every row and side entry has a go-back-N flag, which is set while its number
+*n* lies less than 512 after the pointer *p*, so (*n* − *p*) mod 1024 < 512,
+except for *p* itself while the resent bit is set. The decision uses only the
+OR of the valid and flag bits, and the pointer does not reach it. The flags
+follow the pointer, by the first of these rules that applies in the cycle:
 
-* A restart at a go-back-N nak sets the flag of every number from the nak on
-  and clears the others.
-* Any other restart (timer expiry, retrain), and an ack that passes a waiting
-  pointer, sets every flag, because every stored number then lies ahead.
-* A resend clears the flag of its own row or side entry, unless a go-back-N
-  nak names that flit in the same cycle.
-* A row written in the cycle takes the flag that its number has against the
-  pointer of the next cycle, and a side copy takes the flag of its row.
+* A restart sets the flag of every number from its start on and clears the
+  others. A restart at a go-back-N nak compares the nak with every row and
+  side entry. A restart at the oldest unacknowledged flit or at the ack
+  (timer expiry, retrain) sets every flag, because every stored number then
+  lies ahead. A restart in the cycle of a go-back-N step wins over the step,
+  for the pointer and for every flag, the flit of the step included.
+* A go-back-N step clears the flag of the flit it resends, unless a
+  go-back-N nak that counts names that flit in the same cycle. Selective
+  resends leave the flags alone.
+* An ack that passes a waiting pointer takes the pointer along and sets
+  every flag.
 
-The flags count only while the go-back-N runs, and a start always restarts a
+A row written in the cycle takes the flag that its number has against the
+pointer of the next cycle. A side copy is made in the decision cycle of its
+selective slot, so never in a step, and takes the flag that the row's number
+has after the cycle, a restart or ack pass of the cycle included. It becomes
+valid only if no ack or held range of the same cycle frees its flit. The
+flags count only while the go-back-N runs, and a start always restarts a
 go-back-N that is not running, so they need no other upkeep. The replay
-checker compares every flag of a stored flit with the formula in every cycle
-of a go-back-N.
+checker compares the flag of every stored flit with the formula in every
+cycle of a go-back-N, with the resent bit as the nak compare below leaves it.
 
 The number to resend is found in the same cycle. Every flagged entry sets the
 spot of its own number, one of 1024, through the top bits of the number its
 row holds, so no spot depends on the pointer. The flagged numbers lie within
 512 after the pointer, so the first is the lowest spot set in the pointer's
 half of the number space, or, if that half has none, the lowest in the other
-half. A tree of pairs searches each half and carries the side entry that set
-the spot with the index. The number goes to T2 and moves the pointer onto it
-with a bit that marks it as resent, so no increment follows the search. A
-go-back-N nak that names that flit in the same cycle clears the bit one cycle
+half. Only the pointer's top bit selects between the two halves. A tree of
+pairs searches each half and carries the side entry that set the spot with
+the index. The number goes to T2 and moves the pointer onto it with the
+resent bit set, so no increment follows the search. A go-back-N nak that
+counts and names that flit in the same cycle clears the resent bit one cycle
 later, by a compare of registers, and has already kept its flag.
 
 The search reads the registered rows, so an ack or held range that took
-effect in the cycle before is already seen, and a freed run costs no slot.
-An ack that passes a waiting pointer takes it along. A decision that finds
-no stored flit ends the go-back-N and gives the slot to new data, so a flit
-sent after the go-back-N has ended is never resent by it. A flit becomes
-stored when its row is written, in T2 of its slot's last share, so a search
-in that cycle does not see it yet, and neither does a nak. A nak counts only
-for a stored flit, and a go-back-N nak restarts a running go-back-N only if
-it names a number older than the pointer, or the flit that the same cycle
-resends.
+effect in the cycle before is already seen, and a freed run costs no slot. A
+decision that finds no stored flit ends the go-back-N and gives the slot to
+new data, so a flit sent after the go-back-N has ended is never resent by
+it, unless a start in the same cycle keeps the go-back-N running. A flit
+becomes stored when its row is written, in T2 of its slot's last share, so a
+search in that cycle does not see it yet, and neither does a nak. A nak
+counts only for a stored flit. A go-back-N nak restarts a running go-back-N
+only if it names a number before the position, and a timer expiry or retrain
+in the same cycle wins over it, as its start is older.
 
 The replay timer starts when a new flit is written while none is
 unacknowledged, loaded with the cycles since the slot's first share cycle (or
