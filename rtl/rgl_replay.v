@@ -70,13 +70,10 @@ module rgl_replay #(
   localparam SMALL = (LANES >= 16) ? 0 : 1;
   localparam BEATS = `RGL_BEATS;
   localparam BEAT_ROW_W = ROW_W + `RGL_BEAT_W;
-  // A number is its row plus HIGH_W bits above it. A search from a start looks at
-  // the rows in WINDOWS windows of ROWS numbers, because the span is below half the
-  // sequence space.
-  localparam HIGH_W = SEQ_W - ROW_W;
-  localparam WINDOWS = `RGL_SEQ_HALF / ROWS + 1;
-  localparam SPOTS = WINDOWS * ROWS;
-  localparam SPOT_W = SEQ_W;
+  // every sequence number has a spot of its own in the go-back-N search
+  localparam SPOTS = 1 << SEQ_W;
+  localparam HALF_SPOTS = SPOTS / 2;
+  localparam HALF_W = SEQ_W - 1;
 
   localparam [1:0] KIND_NOP = 2'd0;
   localparam [1:0] KIND_NEW = 2'd1;
@@ -87,70 +84,33 @@ module rgl_replay #(
 
   `include "rgl_seq.vh"
 
-  // First stored number from start on (after it, with past), below a found bit and
-  // a bit for each side entry that holds it. A number stored in row r (or in the
-  // side store) lies ahead of start by window * ROWS + r - the row of start, so spot
-  // window * ROWS + r orders every candidate by its distance, and the lowest spot
-  // set is the answer.
-  function [SEQ_W+SIDE:0] find_stored;
-    input [SEQ_W-1:0] start;
-    input past;
-    input [ROWS-1:0] valid;
-    input [ROWS*HIGH_W-1:0] high;
-    input [SIDE-1:0] side_valid;
-    input [SIDE*SEQ_W-1:0] side_seq;
-    reg [SPOTS-1:0] spots;
-    reg [SPOTS-1:0] side_spots[0:SIDE-1];
-    reg [SIDE-1:0] side_found;
-    reg [SPOTS-1:0] lower;
-    reg [SPOTS-1:0] first;
-    reg [HIGH_W-1:0] target;
-    reg [HIGH_W-1:0] high_found;
-    reg [SEQ_W-1:0] entry_dist;
-    reg [SPOT_W-1:0] spot;
-    integer row;
-    integer window;
+  // Lowest spot set in a half, by a tree of pairs, below a found bit and with the
+  // side entries that set it. The side bits ride along with the index, so the entry
+  // found is known as early as the number.
+  function [SIDE+HALF_W:0] lowest_spot;
+    input [HALF_SPOTS-1:0] half;
+    input [SIDE*HALF_SPOTS-1:0] half_side;
+    reg [HALF_SPOTS-1:0] found;
+    reg [SIDE+HALF_W-1:0] index[0:HALF_SPOTS-1];
+    integer level;
+    integer node;
     integer entry;
-    integer step;
-    integer k;
     begin
-      spots = {SPOTS{1'b0}};
-      for (window = 0; window < WINDOWS; window = window + 1) begin
-        target = start[SEQ_W-1:ROW_W] + window[HIGH_W-1:0];
-        for (row = 0; row < ROWS; row = row + 1) begin
-          spots[window*ROWS+row] = valid[row] & (high[row*HIGH_W+:HIGH_W] == target) &
-              ~((window == 0) && (row[ROW_W-1:0] < start[ROW_W-1:0])) &
-              ~((window == 0) && past && (row[ROW_W-1:0] == start[ROW_W-1:0])) &
-              ~((window == WINDOWS - 1) && (row[ROW_W-1:0] >= start[ROW_W-1:0]));
+      found = half;
+      for (node = 0; node < HALF_SPOTS; node = node + 1) begin
+        index[node] = {SIDE + HALF_W{1'b0}};
+        for (entry = 0; entry < SIDE; entry = entry + 1) begin
+          index[node][HALF_W+entry] = half_side[entry*HALF_SPOTS+node];
         end
       end
-      for (entry = 0; entry < SIDE; entry = entry + 1) begin
-        entry_dist = side_seq[entry*SEQ_W+:SEQ_W] - start;
-        spot = entry_dist + {{(SPOT_W - ROW_W) {1'b0}}, start[ROW_W-1:0]};
-        side_spots[entry] = {SPOTS{1'b0}};
-        if (side_valid[entry] && !entry_dist[SEQ_W-1] && !(past && entry_dist == {SEQ_W{1'b0}}))
-          side_spots[entry][spot] = 1'b1;
-        spots = spots | side_spots[entry];
+      for (level = 0; level < HALF_W; level = level + 1) begin
+        for (node = 0; node < (HALF_SPOTS >> (level + 1)); node = node + 1) begin
+          index[node] = found[2*node] ? index[2*node] :
+              (index[2*node+1] | ({{(SIDE + HALF_W - 1) {1'b0}}, 1'b1} << level));
+          found[node] = found[2*node] | found[2*node+1];
+        end
       end
-
-      // lowest spot set, by a prefix OR
-      lower = spots << 1;
-      for (step = 1; step < SPOTS; step = step * 2) lower = lower | (lower << step);
-      first = spots & ~lower;
-      spot  = {SPOT_W{1'b0}};
-      for (k = 0; k < SPOTS; k = k + 1) begin
-        if (first[k]) spot = spot | k[SPOT_W-1:0];
-      end
-      // the top bits are the window's, selected rather than added
-      high_found = {HIGH_W{1'b0}};
-      for (window = 0; window < WINDOWS; window = window + 1) begin
-        target = start[SEQ_W-1:ROW_W] + window[HIGH_W-1:0];
-        if (|first[window*ROWS+:ROWS]) high_found = high_found | target;
-      end
-      for (entry = 0; entry < SIDE; entry = entry + 1) begin
-        side_found[entry] = |(first & side_spots[entry]);
-      end
-      find_stored = {side_found, |spots, high_found, spot[ROW_W-1:0]};
+      lowest_spot = {found[0], index[0]};
     end
   endfunction
 
@@ -172,6 +132,8 @@ module rgl_replay #(
   reg gbn_past_reg;  // or after here, once the flit at the pointer is resent
   reg gbn_fix_reg;  // a go-back-N nak came with the last resend
   reg [SEQ_W-1:0] gbn_fix_seq_reg;  // and named this number
+  reg [ROWS-1:0] gbn_ahead_reg;  // the row's number lies at or after the position
+  reg [SIDE-1:0] gbn_side_ahead_reg;
 
   reg [15:0] timer_reg;
   reg [4:0] slot_age_reg;  // cycles since the last slot decision or ack progress
@@ -286,27 +248,48 @@ module rgl_replay #(
   wire head_free = (ack_ok & seq_before(queue_head_seq, lp_ack)) |
       (held_ok & seq_less(held_low_dist, head_dist) & ~seq_less(held_high_dist, head_dist));
   // GO-BACK-N SEARCH
-  // The flit that the go-back-N resends is the first stored one from the pointer,
+  // The flit that the go-back-N resends is the first stored one from its position,
   // found from the registered rows, so flits freed or written up to the last cycle
-  // count. The decision needs only the found bit, and the number is ready for T2.
-  reg [ROWS*HIGH_W-1:0] row_high;
-  integer h;
-
-  always @(*) begin
-    for (h = 0; h < ROWS; h = h + 1) row_high[h*HIGH_W+:HIGH_W] = row_seq_reg[h][SEQ_W-1:ROW_W];
-  end
-
-  wire [SIDE*SEQ_W-1:0] side_seq_all = {side_seq_reg[1], side_seq_reg[0]};
+  // count. A row or side entry is a candidate while its go-back-N flag is set, and the
+  // decision needs only the OR of the candidates. A candidate sets the spot of its
+  // own number, and the candidates lie within half the sequence space after the
+  // pointer, so the first is the lowest spot set in the pointer's half, or the lowest
+  // in the other half if its own has none.
   // A go-back-N nak that names the flit resent in the same cycle moves the position
   // back onto it. The compare is made here, a cycle later, on registers.
   wire gbn_past = gbn_past_reg & ~(gbn_fix_reg & (gbn_fix_seq_reg == gbn_ptr_reg));
-  wire [SEQ_W+SIDE:0] gbn_found = find_stored(
-      gbn_ptr_reg, gbn_past, row_valid_reg, row_high, side_valid_reg, side_seq_all
+  reg [ROWS-1:0] row_cand;
+  reg [SIDE-1:0] side_cand;
+  reg [SPOTS-1:0] spots;
+  reg [SIDE*SPOTS-1:0] side_spots;
+  integer n;
+
+  always @(*) begin
+    row_cand  = row_valid_reg & gbn_ahead_reg;
+    side_cand = side_valid_reg & gbn_side_ahead_reg;
+    for (n = 0; n < SPOTS; n = n + 1) begin
+      side_spots[n] = side_cand[0] & (side_seq_reg[0] == n[SEQ_W-1:0]);
+      side_spots[SPOTS+n] = side_cand[1] & (side_seq_reg[1] == n[SEQ_W-1:0]);
+      spots[n] = (row_cand[n[ROW_W-1:0]] &
+          (row_seq_reg[n[ROW_W-1:0]][SEQ_W-1:ROW_W] == n[SEQ_W-1:ROW_W])) |
+          side_spots[n] | side_spots[SPOTS+n];
+    end
+  end
+
+  wire gbn_stored = (|row_cand) | (|side_cand);
+  wire [SIDE+HALF_W:0] lowest_low = lowest_spot(
+      spots[HALF_SPOTS-1:0], {side_spots[SPOTS+:HALF_SPOTS], side_spots[0+:HALF_SPOTS]}
   );
-  wire gbn_in_side1 = gbn_found[SEQ_W+2];
-  wire gbn_in_side0 = gbn_found[SEQ_W+1];
-  wire gbn_stored = gbn_found[SEQ_W];
-  wire [SEQ_W-1:0] gbn_eff = gbn_found[SEQ_W-1:0];
+  wire [SIDE+HALF_W:0] lowest_high = lowest_spot(
+      spots[SPOTS-1:HALF_SPOTS],
+      {side_spots[SPOTS+HALF_SPOTS+:HALF_SPOTS], side_spots[HALF_SPOTS+:HALF_SPOTS]}
+  );
+  wire gbn_high = lowest_high[SIDE+HALF_W] & (gbn_ptr_reg[SEQ_W-1] | ~lowest_low[SIDE+HALF_W]);
+  wire [SIDE+HALF_W-1:0] gbn_lowest = gbn_high ? lowest_high[SIDE+HALF_W-1:0] :
+      lowest_low[SIDE+HALF_W-1:0];
+  wire [SEQ_W-1:0] gbn_eff = {gbn_high, gbn_lowest[HALF_W-1:0]};
+  wire gbn_in_side0 = gbn_lowest[HALF_W];
+  wire gbn_in_side1 = gbn_lowest[HALF_W+1];
 
   // T2 WRITE
   wire t2_write = t2_valid_reg & (t2_kind_reg == KIND_NEW) & pk_share_valid & pk_flit_done &
@@ -391,6 +374,47 @@ module rgl_replay #(
   wire past_next = ptr_to_resent | (~restart_now & ~ptr_acked & gbn_past);
   wire fix_next = ptr_to_resent & gbn_start_nak;
 
+  // GO-BACK-N FLAGS
+  // A restart sets the flags from its start on and wins over a step, and an ack that
+  // passes a waiting pointer sets them all. A step clears the flag of its flit unless
+  // a go-back-N nak names that flit. The step needs no restart term, because a
+  // restart selects the flags ahead of it.
+  wire ahead_nak = restart_now & start_at_nak;
+  wire ahead_all = restart_now ? ~start_at_nak : ~gbn_step & ptr_acked;
+  wire write_ahead = restart_now | gbn_step | ptr_acked |
+      (~seq_before(next_reg, gbn_ptr_reg) & ~(gbn_past & (next_reg == gbn_ptr_reg)));
+  wire [ROWS-1:0] resent_row = {{(ROWS - 1) {1'b0}}, gbn_step & ~gbn_in_side0 & ~gbn_in_side1} <<
+      gbn_eff[ROW_W-1:0];
+  wire [SIDE-1:0] resent_side = {SIDE{gbn_step}} & {gbn_in_side1, gbn_in_side0};
+  wire head_ahead = gbn_ahead_reg[queue_head_seq[ROW_W-1:0]];
+  reg [ROWS-1:0] ahead_next;
+  reg [SIDE-1:0] side_ahead_next;
+  reg from_nak;
+  integer f;
+
+  always @(*) begin
+    for (f = 0; f < ROWS; f = f + 1) begin
+      from_nak = ~seq_before(row_seq_reg[f], nak_seq);
+      if (ahead_nak) ahead_next[f] = from_nak;
+      else if (ahead_all) ahead_next[f] = 1'b1;
+      else ahead_next[f] = gbn_ahead_reg[f] & ~(resent_row[f] & ~(gbn_start_nak & from_nak));
+    end
+    for (f = 0; f < SIDE; f = f + 1) begin
+      from_nak = ~seq_before(side_seq_reg[f], nak_seq);
+      if (ahead_nak) side_ahead_next[f] = from_nak;
+      else if (ahead_all) side_ahead_next[f] = 1'b1;
+      else begin
+        side_ahead_next[f] = gbn_side_ahead_reg[f] &
+            ~(resent_side[f] & ~(gbn_start_nak & from_nak));
+      end
+    end
+    if (t2_write) ahead_next[next_reg[ROW_W-1:0]] = write_ahead;
+    if (decide && sel_copy) begin
+      side_ahead_next[sel_copy_index] = ahead_nak ? ~seq_before(queue_head_seq, nak_seq) :
+          ahead_all | head_ahead;
+    end
+  end
+
   // SELECTIVE QUEUE PUSH AND POP
   wire queue_full = queue_count_reg[QUEUE_W];
   // A held range names the oldest unacknowledged flit as missing. If that
@@ -437,6 +461,8 @@ module rgl_replay #(
       gbn_ptr_reg <= {SEQ_W{1'b0}};
       gbn_past_reg <= 1'b0;
       gbn_fix_reg <= 1'b0;
+      gbn_ahead_reg <= {ROWS{1'b0}};
+      gbn_side_ahead_reg <= {SIDE{1'b0}};
       timer_reg <= 16'd0;
       slot_age_reg <= 5'd0;
       timer_loaded_reg <= 1'b0;
@@ -478,6 +504,8 @@ module rgl_replay #(
       gbn_ptr_reg <= ptr_next;
       gbn_past_reg <= past_next;
       gbn_fix_reg <= fix_next;
+      gbn_ahead_reg <= ahead_next;
+      gbn_side_ahead_reg <= side_ahead_next;
 
       // timer and expiry count
       if (decide || ack_progress) slot_age_reg <= 5'd1;

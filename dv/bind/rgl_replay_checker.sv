@@ -35,7 +35,12 @@ module rgl_replay_checker #(
     input logic [`RGL_LINK_W-1:0] link_state,
     input logic                   rx_lp_valid,
     input logic                   rx_good,
-    input logic [  `RGL_LP_W-1:0] rx_lp
+    input logic [  `RGL_LP_W-1:0] rx_lp,
+    input logic                   gbn_on_reg,
+    input logic [ `RGL_SEQ_W-1:0] gbn_ptr_reg,
+    input logic                   gbn_past,
+    input logic [       ROWS-1:0] gbn_ahead_reg,
+    input logic [            1:0] gbn_side_ahead_reg
 );
 
   localparam int SeqW = `RGL_SEQ_W;
@@ -336,6 +341,33 @@ module rgl_replay_checker #(
       queue_count_reg != 5'd0 |-> queue_head_seq == queue_reg[queue_head_reg])
   else $error("queue head number %0d, entry %0d", queue_head_seq, queue_reg[queue_head_reg]);
 
+  // GO-BACK-N FLAGS
+  // While a go-back-N runs, the flag of every stored flit says whether its number lies
+  // less than half the sequence space from the pointer (and is not the pointer's own
+  // number once that flit is resent).
+  function automatic logic ahead_of(logic [SeqW-1:0] number);
+    logic [SeqW-1:0] distance = number - gbn_ptr_reg;
+    return !distance[SeqW-1] && !(gbn_past && distance == '0);
+  endfunction
+
+  logic [ROWS-1:0] ahead_wrong;
+  logic [1:0] side_ahead_wrong;
+
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      ahead_wrong[r] = row_valid_reg[r] && gbn_ahead_reg[r] != ahead_of(row_seq_reg[r]);
+    end
+    for (int e = 0; e < 2; e++) begin
+      side_ahead_wrong[e] = side_valid_reg[e] && gbn_side_ahead_reg[e] != ahead_of(side_seq_reg[e]);
+    end
+  end
+
+  a_gbn_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      gbn_on_reg |-> ahead_wrong == '0 && side_ahead_wrong == '0)
+  else $error("go-back-N flags %h (side %b) differ from the pointer %0d", ahead_wrong,
+      side_ahead_wrong, gbn_ptr_reg);
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out_valid, slot_new, row_free}))
   else $error("control output unknown");
@@ -377,5 +409,10 @@ bind rgl_replay rgl_replay_checker #(
     .link_state     (link_state),
     .rx_lp_valid    (rx_lp_valid),
     .rx_good        (rx_good),
-    .rx_lp          (rx_lp)
+    .rx_lp          (rx_lp),
+    .gbn_on_reg     (gbn_on_reg),
+    .gbn_ptr_reg    (gbn_ptr_reg),
+    .gbn_past       (gbn_past),
+    .gbn_ahead_reg  (gbn_ahead_reg),
+    .gbn_side_ahead_reg(gbn_side_ahead_reg)
 );
