@@ -10,7 +10,8 @@ datapath, the large build's registered ring read path, the ring's take
 past its window and the merged source's amounts formed a cycle ahead, were
 reviewed the same way before their RTL (sections below). A fifth, the
 link-exit rules and the L0p switch found by counting frames from the
-announcement, was reviewed only after its RTL had been written.
+announcement, was reviewed only after its RTL had been written. The
+go-back-N flags were reviewed before their RTL.
 
 .. list-table::
    :header-rows: 1
@@ -774,3 +775,99 @@ are answered in the microarchitecture notes as the RTL does them.
      - minor
      - Not changed. Listed under known issues.
      - none
+
+
+Review of the go-back-N flags
+-----------------------------
+
+In whole-design synthesis the go-back-N search missed the clock, because
+every spot was formed against the pointer, whose fan-out to every row came
+before the found bit, the slot decision and the packer's flit register. Each
+row and side entry now has a go-back-N flag, set while its number lies at or
+after the position, and every number has a spot of its own (microarchitecture
+notes, Replay and slot scheduling). The description went to a reviewer who
+had the requirements, the interface specification and the description, before
+its RTL was written. The reviewer worked restarts, naks, acks and side copies
+in the cycle of a step by hand, enumerated the half search for every pointer,
+and found no fault in the search itself. All eight findings were already met
+by the design, whose description was loose or silent, and each is now stated
+in the notes. The replay checker's ``a_gbn_ahead`` compares every flag of a
+stored flit with its formula in every cycle of a go-back-N, in every test.
+We counted, in a copy of the RTL, which of the reviewer's cases the replay
+tests reach (``replay_held_random``, ``replay_held_gbn_*``,
+``gbn_nak_later``, ``double_loss_gbn``, ``wrap_in_gbn``,
+``replay_timer_counters``, ``soak_1e2``). The column below names a test only
+where the count was above zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 9 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - P1
+     - A timer expiry or an older go-back-N nak in the cycle of a step: if
+       the step cleared the flag of its flit (121) while the restart set the
+       others, the restarted go-back-N would skip 121, and a step pointer
+       with every flag set would send 512 before 490.
+     - serious
+     - None needed. The restart wins the pointer and every flag, the step's
+       flit included. The notes list the flag rules in order of precedence.
+     - ``replay_timer_counters`` (a restart meets a step 7 times)
+   * - P2
+     - A go-back-N nak naming the pointer's flit one or more cycles after its
+       resend (120 resent, nak 120 in the next cycle, or as the go-back-N
+       ends) would be ignored if it had to be older than the pointer.
+     - serious
+     - None needed. The nak is compared with the position, which is one past
+       the pointer while the resent bit is set, so it restarts at 120. The
+       notes now define the position.
+     - none yet, no test brings this nak
+   * - P3
+     - A side copy in the cycle of a restart or ack pass that took the
+       row's registered flag would keep a stale clear flag, and a copy
+       written in T2 could meet a step.
+     - moderate
+     - None needed. The copy is made in its selective slot's decision cycle
+       and takes the flag of the number after the cycle. Now stated.
+     - ``replay_held_random``, ``wrap_in_gbn`` (copies in restart or ack
+       pass cycles)
+   * - P4
+     - Two restarts in one cycle (timer and nak, retrain and nak), and a
+       start in the cycle that ends the go-back-N, had no stated order.
+     - moderate
+     - None needed. A timer expiry or retrain wins over a nak, as its start
+       is older, and a start keeps the go-back-N running. Now stated.
+     - none yet for two restarts in one cycle
+   * - P5
+     - The resent bit cleared a cycle after a nak naming the step's flit
+       could land on a later pointer, for example when the same flit's ack
+       makes the nak not count.
+     - minor
+     - None needed. Only a nak that counts sets the pending clear, which
+       applies in the next cycle only. The checker's formula uses the resent
+       bit after that clear. Now stated.
+     - none yet, no test names the step's flit in its own cycle
+   * - P6
+     - If a selective resend cleared a flag, the go-back-N would skip that
+       flit.
+     - minor
+     - None needed. Only a go-back-N step clears a flag. Now stated.
+     - ``a_gbn_ahead``
+   * - P7
+     - A side copy made in the cycle in which an ack frees its flit, if
+       valid and flagged, would win the half search behind the pointer.
+     - minor
+     - None needed. The copy becomes valid only if no ack or held range of
+       its cycle frees the flit. Now stated.
+     - none yet, no test frees a flit in its copy cycle
+   * - P8
+     - The pointer's top bit still selects between the halves, and the nak
+       is compared with every row for the flags.
+     - minor
+     - Agreed. Both are off the decision and timed in whole-design synthesis.
+     - ``make synth`` figures in the README
+
