@@ -377,35 +377,35 @@ module rgl_replay #(
   // GO-BACK-N FLAGS
   // A restart sets the flags from its start on and wins over a step, and an ack that
   // passes a waiting pointer sets them all. A step clears the flag of its flit unless
-  // a go-back-N nak names that flit. The step needs no restart term, because a
-  // restart selects the flags ahead of it.
+  // a go-back-N nak names that flit. The flag of a row written or copied in the cycle
+  // is that of its number after the cycle.
+  wire ahead_all = (restart_now & ~start_at_nak) | (~restart_now & ~ptr_to_resent & ptr_acked);
   wire ahead_nak = restart_now & start_at_nak;
-  wire ahead_all = restart_now ? ~start_at_nak : ~gbn_step & ptr_acked;
-  wire write_ahead = restart_now | gbn_step | ptr_acked |
+  wire write_ahead = restart_now | ptr_to_resent | ptr_acked |
       (~seq_before(next_reg, gbn_ptr_reg) & ~(gbn_past & (next_reg == gbn_ptr_reg)));
-  wire [ROWS-1:0] resent_row = {{(ROWS - 1) {1'b0}}, gbn_step & ~gbn_in_side0 & ~gbn_in_side1} <<
+  wire [ROWS-1:0] resent_row = {{(ROWS - 1) {1'b0}}, ptr_to_resent & ~gbn_in_side0 & ~gbn_in_side1} <<
       gbn_eff[ROW_W-1:0];
-  wire [SIDE-1:0] resent_side = {SIDE{gbn_step}} & {gbn_in_side1, gbn_in_side0};
+  wire [SIDE-1:0] resent_side = {SIDE{ptr_to_resent}} & {gbn_in_side1, gbn_in_side0};
   wire head_ahead = gbn_ahead_reg[queue_head_seq[ROW_W-1:0]];
   reg [ROWS-1:0] ahead_next;
   reg [SIDE-1:0] side_ahead_next;
-  reg from_nak;
+  reg row_from_nak;
   integer f;
 
   always @(*) begin
     for (f = 0; f < ROWS; f = f + 1) begin
-      from_nak = ~seq_before(row_seq_reg[f], nak_seq);
-      if (ahead_nak) ahead_next[f] = from_nak;
+      row_from_nak = ~seq_before(row_seq_reg[f], nak_seq);
+      if (ahead_nak) ahead_next[f] = row_from_nak;
       else if (ahead_all) ahead_next[f] = 1'b1;
-      else ahead_next[f] = gbn_ahead_reg[f] & ~(resent_row[f] & ~(gbn_start_nak & from_nak));
+      else ahead_next[f] = gbn_ahead_reg[f] & ~(resent_row[f] & ~(gbn_start_nak & row_from_nak));
     end
     for (f = 0; f < SIDE; f = f + 1) begin
-      from_nak = ~seq_before(side_seq_reg[f], nak_seq);
-      if (ahead_nak) side_ahead_next[f] = from_nak;
+      row_from_nak = ~seq_before(side_seq_reg[f], nak_seq);
+      if (ahead_nak) side_ahead_next[f] = row_from_nak;
       else if (ahead_all) side_ahead_next[f] = 1'b1;
       else begin
         side_ahead_next[f] = gbn_side_ahead_reg[f] &
-            ~(resent_side[f] & ~(gbn_start_nak & from_nak));
+            ~(resent_side[f] & ~(gbn_start_nak & row_from_nak));
       end
     end
     if (t2_write) ahead_next[next_reg[ROW_W-1:0]] = write_ahead;
