@@ -869,5 +869,7 @@ where the count was above zero.
        is compared with every row for the flags.
      - minor
      - Agreed. Both are off the decision and timed in whole-design synthesis.
-     - ``make synth`` figures in the README
+     - synthesis step of ``make synth`` at 2285.714 ps: replay unit
+       -78.7 ps (small) and +19.4 ps (large), paths into the packer +3.3 ps
+       and -58.6 ps
 
