@@ -730,6 +730,14 @@ Flits released from the hold buffer, and flits whose words queue behind
 earlier words in the receive ring, have no fixed latency. They leave in
 order, and held flits are released at up to one flit per cycle.
 
+A release can pause for a cycle, so the end of a release backlog is not
+fixed by the arrivals alone. At the ports it shows through the last
+released flit. When the flit before an arrival was released from the hold
+buffer and its last body word is on ``m_rx`` before R3 of the arrival, no
+release was pending when the arrival came. When that word is on ``m_rx`` in
+R3 or later, a release may still have been pending, and the arrival then
+has no fixed latency.
+
 Rx rate. With ``m_rx_ready`` high and every packet body 8 words (32 bytes) or
 longer, the block delivers one flit per cycle on the large build at x16, and
 one flit per 4 cycles on the small build at x4, without limit of time. Every

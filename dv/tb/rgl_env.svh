@@ -565,12 +565,13 @@ class rgl_env;
   function void summary();
     for (int d = 0; d < 2; d++) begin
       $display(
-          "SUMMARY %s: accepted %0d delivered %0d dropped %0d pending %0d | tx new %0d nop %0d init %0d resend %0d | Tx latency exact %0d queued %0d | rx payload %0d bad %0d corrected %0d | Rx latency exact %0d not eligible %0d",
+          "SUMMARY %s: accepted %0d delivered %0d dropped %0d pending %0d | tx new %0d nop %0d init %0d resend %0d | Tx latency exact %0d queued %0d | rx payload %0d bad %0d corrected %0d | Rx latency exact %0d not eligible %0d (after a release %0d, of them late %0d)",
           d ? "B to A" : "A to B", model.st_accepted_pkts[d], model.st_delivered[d],
           model.st_dropped[d], model.pending(d, 0), model.st_tx_new[d], model.st_tx_nop[d],
           model.st_tx_init[d], model.st_tx_resend[d], model.st_on_accept[d], model.st_queued[d],
           model.st_rx_payload[d], model.st_rx_bad[d], model.st_rx_corrected[d],
-          model.st_rx_checked[d], model.st_rx_skipped[d]);
+          model.st_rx_checked[d], model.st_rx_skipped[d], model.st_rx_after_release[d],
+          model.st_rx_after_release_late[d]);
     end
     $display("SUMMARY credit updates received by A %0d, B %0d; credit charges checked A %0d, B %0d",
              model.st_credit_updates[0], model.st_credit_updates[1], model.st_credit_checks[0],

@@ -88,12 +88,12 @@ class rgl_ref_model;
   localparam int HOLD_SLOTS = TB_ROWS;
   // Held flits leave from the arrival of the missing one at up to one per
   // cycle, and a flit that arrives while they leave queues behind them. The
-  // release keeps at least the flit rate of full width, or the backlog that
-  // the specification has settle after a replay on a saturated link would
-  // grow, so the backlog is taken to end at that slower rate (one flit per
-  // cycle on the large build). A flit that arrives by then, or within this
-  // many cycles after, may still meet a pending release in the block, so it
-  // is not taken as delivered on arrival.
+  // backlog is taken to end at the flit rate of full width (one flit per
+  // cycle on the large build), and a flit that arrives by then, or within
+  // this many cycles after, is not taken as delivered on arrival. The block
+  // may release more slowly, so this end can be early, and a later arrival
+  // is checked only when the ports show that the release before it was over
+  // (rx_latency).
   localparam int RELEASE_MARGIN = 6;
   localparam int RELEASE_CYCLES = 16 / TB_LANES;  // per flit at the slower rate
   bit [1887:0] fi_pay[2][TB_SEQ_MOD];
@@ -110,6 +110,7 @@ class rgl_ref_model;
   int rx_hi[2];  // highest held number
   longint rx_release_until[2];
   bit rx_corr[2][TB_SEQ_MOD];  // delivered on arrival after correction
+  bit rx_on_time[2][TB_SEQ_MOD];  // first body word seen in R6, so not released
   int hold_room[2] = '{`RGL_DEF_HOLD_ROOM, `RGL_DEF_HOLD_ROOM};  // by receiving instance
 
   // SENDER'S ACKNOWLEDGEMENT STATE, by sending instance: the cycle in which
@@ -240,6 +241,11 @@ class rgl_ref_model;
   int st_rx_drop_new[2];
   int st_rx_released[2];
   int st_rx_on_arrival[2];
+  // latency checks left out because the flit before was released and its
+  // last body word left m_rx in R3 or later, and those of them whose first
+  // body word was not in R6
+  int st_rx_after_release[2];
+  int st_rx_after_release_late[2];
   int st_rx_corr_eligible[2];
   int st_rx_corr_checked[2];
   int st_rx_bad_active[2];
@@ -1291,6 +1297,7 @@ class rgl_ref_model;
     st_rx_payload_since_reset[d]++;
     if (cyc >= win_lo && cyc < win_hi) st_win_arrivals[d]++;
     rx_corr[d][s] = corrected;
+    rx_on_time[d][s] = 0;
     if (on_arrival) st_rx_on_arrival[d]++;
     if (on_arrival && fi_body[d][s] && fi_pkt[d][s] != null) begin
       if (corrected) st_rx_corr_eligible[d]++;
@@ -1398,7 +1405,7 @@ class rgl_ref_model;
 
   // Rx latency of every flit whose first body word is in this packet
   function void rx_latency(int d, rgl_packet e, rgl_packet rp, longint now);
-    int off;
+    int off, prev_seq;
     longint r0, t_first, t_prev;
     bit known;
     foreach (e.chk_off[k]) begin
@@ -1415,6 +1422,17 @@ class rgl_ref_model;
       else known = 0;
       if (known && t_prev >= r0 - DRAIN_SPAN && t_prev <= r0 + DRAIN_SPAN)
         st_rx_drain_at[d][t_prev-r0+DRAIN_SPAN]++;
+      // A release still pending at the arrival shows as the released flit
+      // before it leaving m_rx in R3 or later. A flit whose first body word
+      // was in its own R6 was not released.
+      prev_seq = (e.chk_seq[k] + TB_SEQ_MOD - 1) % TB_SEQ_MOD;
+      rx_on_time[d][e.chk_seq[k]] = t_first == r0 + TB_RX_LATENCY;
+      if (known && t_prev < r0 + TB_RX_LATENCY && t_prev >= r0 + TB_RX_LATENCY - 3 &&
+          !rx_on_time[d][prev_seq]) begin
+        st_rx_after_release[d]++;
+        if (t_first != r0 + TB_RX_LATENCY || rp.word_pos[off] != 0) st_rx_after_release_late[d]++;
+        known = 0;
+      end
       // delivered on arrival: every earlier body word taken before R6
       if (known && t_prev < r0 + TB_RX_LATENCY) begin
         if (t_first != r0 + TB_RX_LATENCY || rp.word_pos[off] != 0)
