@@ -381,6 +381,17 @@ yet, and known means that it runs and fails for a listed known issue.
        slots after its R4, with later held ranges and naks of s corrupted.
        Four rounds
      - passes
+   * - replay_release_end
+     - under saturating traffic flit s of B and its first resend are lost,
+       then single flits of B, 16 or 17 cycles apart, whose resends arrive
+       while A releases the flits held behind s. B's source then sends with
+       gaps, so that the backlog drains while flits arrive. Sixteen rounds.
+       A flit whose release-free arrival the ports show must meet R6, and on
+       the large build the run must reach a flit that arrived after the end
+       of the backlog at the full-width flit rate but met a release still
+       pending (the released flit before it leaving ``m_rx`` in R3 or
+       later). Only seed 1 is known to reach it
+     - passes
    * - replay_nak_freed_ignored
      - after B's held range frees s + 1 to at least s + 2, B's next flit
        with a free message is rewritten to carry a selective nak of s + 2
@@ -539,8 +550,8 @@ macro path     the top-level tests with ``RAM_MACROS=1``: the RAMs tiled   partl
                from the platform macros (``RGL_USE_MACROS``) with their
                simulation models in ``dv/models``. Of the link-down,
                ring, replay, soak, bad-limit and cover tests run so on
-               the large build, all pass but ``cover_sel_queue_full``,
-               which fails without it too
+               the large build, all passed but ``cover_sel_queue_full``,
+               which failed without it too on that tree
 synth          the full large build, with the carry-select path and the    fails timing
                path from the ``s_tx`` pins to ``s_tx_ready`` reported
 =============  ==========================================================  ============

@@ -106,6 +106,7 @@ class rgl_tests extends rgl_env;
       "reset_one_cycle_a": test_reset_one_cycle(0);
       "reset_one_cycle_b": test_reset_one_cycle(1);
       "bad_limit_consecutive": test_bad_limit_consecutive();
+      "replay_release_end": test_replay_release_end();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");

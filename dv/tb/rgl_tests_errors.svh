@@ -380,6 +380,59 @@ task test_goodput();
   err_end_checks();
 endtask
 
+// Release backlogs that end while flits arrive. Under saturating traffic
+// flit s of B and its first resend are lost, so A holds the flits after s
+// for about two round trips. Single flits of B are then lost, 16 or 17
+// cycles apart, and each of their resends arrives while the flits held
+// behind s are still being released. B's source then sends with gaps, so
+// that the backlog drains while flits still arrive. A flit whose
+// release-free arrival the ports show must meet R6, and the run must reach a
+// flit that arrived after the end of the backlog that the release rate of
+// full width gives but met a release still pending (the flit before it
+// released and leaving m_rx in R3 or later).
+task test_replay_release_end();
+  int rounds, losses, bpf, s;
+  rounds = cv_plusarg_int("rounds", 16);
+  losses = cv_plusarg_int("losses", 8);
+  bpf = tb_beats_of(0);
+  err_bring_up(cv_plusarg_int("delay", 20), 161);
+  // the lost resend is naked again soon, before the hold slots run out
+  write_reg(0, `RGL_REG_NAK_RETRY, 16'(cv_plusarg_int("nak_retry", 40)));
+  err_saturate(16, 128);
+  wait_cycles(300);
+  for (int r = 0; r < rounds; r++) begin
+    // LONG HOLE
+    src[1].gap_pct = 0;
+    s = (model.tx_next_seq[1] + 8) % TB_SEQ_MOD;
+    phy.ch[1].target(rgl_channel::TGT_SEQ, 2, s);
+    err_wait_hits(1, 2 * (r + 1), 4000, $sformatf("flit %0d of B and its resend", s));
+
+    // RESENDS DURING THE RELEASE
+    for (int k = 0; k < losses; k++) begin
+      phy.ch[1].uncorrectable_flits(bpf);
+      wait_cycles((16 + k % 2) * bpf);
+    end
+
+    // DRAIN WITH ARRIVALS
+    src[1].gap_pct = 60;
+    wait_cycles(800);
+  end
+  src[1].gap_pct = 0;
+  err_finish_traffic(20, max_cycles);
+  err_end_checks();
+  rgl_report::info($sformatf(
+                   "B to A: %0d bad flits, %0d released, %0d delivered on arrival; %0d latency checks left out after a release, %0d of them not in R6",
+                   model.st_rx_bad[1], model.st_rx_released[1], model.st_rx_on_arrival[1],
+                   model.st_rx_after_release[1], model.st_rx_after_release_late[1]));
+  err_expect(model.st_rx_bad[1] >= rounds * (losses + 2), $sformatf(
+             "B to A: only %0d bad flits", model.st_rx_bad[1]));
+  // The small build's release did not fall behind that end in this test, so
+  // there the count is reported and not required.
+  if (!TB_SMALL)
+    err_expect(model.st_rx_after_release_late[1] >= 1,
+               "case not reached: no flit after a backlog met a release still pending");
+endtask
+
 // A lane fails: it carries noise, then the PHY retrains both ends, with a
 // different channel delay after training.
 task test_lane_drop_retrain();
