@@ -55,10 +55,7 @@ endif
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-# cov-top-cover_sel_queue_full: under Verilator (make coverage) A's receiver
-# delivers one flit at x2 four cycles after its fixed latency (README, known
-# issues).
-KNOWN_FAIL ?= cov-top-cover_sel_queue_full
+KNOWN_FAIL ?=
 export KNOWN_FAIL
 
 # MUTANTS
