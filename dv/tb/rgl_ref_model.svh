@@ -110,7 +110,7 @@ class rgl_ref_model;
   int rx_hi[2];  // highest held number
   longint rx_release_until[2];
   bit rx_corr[2][TB_SEQ_MOD];  // delivered on arrival after correction
-  bit rx_on_time[2][TB_SEQ_MOD];  // first body word seen in R6, so not released
+  bit rx_maybe_released[2][TB_SEQ_MOD];  // not shown to be delivered on arrival
   int hold_room[2] = '{`RGL_DEF_HOLD_ROOM, `RGL_DEF_HOLD_ROOM};  // by receiving instance
 
   // SENDER'S ACKNOWLEDGEMENT STATE, by sending instance: the cycle in which
@@ -1297,7 +1297,7 @@ class rgl_ref_model;
     st_rx_payload_since_reset[d]++;
     if (cyc >= win_lo && cyc < win_hi) st_win_arrivals[d]++;
     rx_corr[d][s] = corrected;
-    rx_on_time[d][s] = 0;
+    rx_maybe_released[d][s] = !on_arrival;
     if (on_arrival) st_rx_on_arrival[d]++;
     if (on_arrival && fi_body[d][s] && fi_pkt[d][s] != null) begin
       if (corrected) st_rx_corr_eligible[d]++;
@@ -1423,12 +1423,13 @@ class rgl_ref_model;
       if (known && t_prev >= r0 - DRAIN_SPAN && t_prev <= r0 + DRAIN_SPAN)
         st_rx_drain_at[d][t_prev-r0+DRAIN_SPAN]++;
       // A release still pending at the arrival shows as the released flit
-      // before it leaving m_rx in R3 or later. A flit whose first body word
-      // was in its own R6 was not released.
+      // before it leaving m_rx in R3 or later. The flit before may have been
+      // released when it was not taken as delivered on arrival, or was left
+      // out here itself and its first body word was not in its own R6.
       prev_seq = (e.chk_seq[k] + TB_SEQ_MOD - 1) % TB_SEQ_MOD;
-      rx_on_time[d][e.chk_seq[k]] = t_first == r0 + TB_RX_LATENCY;
       if (known && t_prev < r0 + TB_RX_LATENCY && t_prev >= r0 + TB_RX_LATENCY - 3 &&
-          !rx_on_time[d][prev_seq]) begin
+          rx_maybe_released[d][prev_seq]) begin
+        rx_maybe_released[d][e.chk_seq[k]] = t_first != r0 + TB_RX_LATENCY;
         st_rx_after_release[d]++;
         if (t_first != r0 + TB_RX_LATENCY || rp.word_pos[off] != 0) st_rx_after_release_late[d]++;
         known = 0;
@@ -1456,7 +1457,13 @@ class rgl_ref_model;
           if (rx_corr[d][e.chk_seq[k]]) st_rx_corr_checked[d]++;
           if (r0 >= win_lo && r0 < win_hi) st_win_checked[d]++;
         end
-      end else st_rx_skipped[d]++;
+      end else begin
+        st_rx_skipped[d]++;
+        // a flit queued behind one that may have been released may itself
+        // have been released
+        if (rx_maybe_released[d][prev_seq] && t_first != r0 + TB_RX_LATENCY)
+          rx_maybe_released[d][e.chk_seq[k]] = 1;
+      end
     end
     e.chk_off.delete();
     e.chk_r0.delete();
