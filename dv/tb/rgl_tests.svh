@@ -113,6 +113,7 @@ class rgl_tests extends rgl_env;
       "timers_l0p_widths": test_timers_l0p_widths();
       "timers_l0p_switch": test_timers_l0p_switch();
       "timers_replay_widths": test_timers_replay_widths();
+      "replay_release_end": test_replay_release_end();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
