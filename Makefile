@@ -43,7 +43,7 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   replay_held_gbn_retrain replay_held_gbn_timer replay_held_random \
   replay_ack_held_resend replay_nak_freed_ignored \
   held_repeat_spacing credits_exact_returns reset_one_cycle_a reset_one_cycle_b \
-  bad_limit_consecutive
+  bad_limit_consecutive gbn_freed_dense
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
 # macros and their simulation models in dv/models

@@ -426,6 +426,28 @@ yet, and known means that it runs and fails for a listed known issue.
        flits (three cycles running on the large build, four cycles apart on
        the small build) and ``RETRAINS`` must count three. Once for each end
      - passes
+   * - gbn_freed_dense
+     - go-back-N runs of A that meet freed runs. B's flits towards A are
+       rewritten on the way (CRC and parity recomputed). B's acknowledgement
+       is held until 160 flits of A are unacknowledged (48 on the small
+       build), a go-back-N nak starts a run, and then B's free messages
+       carry held ranges and its acknowledgement moves on. Each is aimed at
+       the flit that A's first slot after its R4 would resend, from two
+       flits before it to three after, so flits are freed just before, in
+       and just after the slot decisions. Up to two naks a run name an
+       earlier unacknowledged flit and move the run back, and one names a
+       later flit. Ranges and acknowledgements name only flits before B's
+       own acknowledgement. Ten runs at x16, one with a retraining during
+       it. On the small build, four rounds at x4 with the channel delay set
+       so that B's messages take effect 1, 2, 3 and 4 cycles before the
+       first slot of A that sees them, then runs at x2 and x1. The slot
+       judge checks every slot of both ends. The test prints, per width, the
+       runs that met a freed run, the steps past a flit freed in the cycle
+       before the decision and the resends of a flit freed in the decision
+       cycle. It fails if fewer than all runs but one met a freed run, if
+       fewer than ten of each of those two (one on the small build) are
+       seen at full width, or if fewer naks than rounds moved a run back
+     - passes
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx
@@ -461,6 +483,25 @@ which two is not given). A selective request is required only while fewer
 than eight others are queued, since the block may still hold entries that an
 acknowledgement made stale. With ``+hd_trace`` the judge prints its state at
 every slot that resends or follows a go-back-N.
+
+In ``gbn_freed_dense`` the judge frames each transmitter's flits at the
+width that the reference model follows, so it also judges x2 and x1. The
+other replay tests frame at full width and judge only there.
+
+Two weaknesses are known:
+
+* At x2 and x1 the phase of B's messages against A's slots follows the
+  switch flits of the L0p change and did not move with the channel delay.
+  ``gbn_freed_dense`` reaches the two edges of the decision cycle at x16 and
+  x4, and at x2 and x1 only where that phase happens to fall on them (in
+  none of seeds 1 to 3 on the small build).
+* A retraining that a test starts with ``phy.retrain_now()`` at a rising
+  edge can come after the PHY model has taken the beat of that cycle. The
+  beat outlives the emptied channel, and with a channel delay longer than
+  the training (48 cycles) it arrives after ``phy_ready`` rises and puts
+  both receivers out of step. ``gbn_freed_dense`` trains for 110 cycles to
+  avoid it. The other tests that start retrainings this way use delays of
+  40 cycles or less by default.
 
 Link exits
 ~~~~~~~~~~

@@ -106,6 +106,7 @@ class rgl_tests extends rgl_env;
       "reset_one_cycle_a": test_reset_one_cycle(0);
       "reset_one_cycle_b": test_reset_one_cycle(1);
       "bad_limit_consecutive": test_bad_limit_consecutive();
+      "gbn_freed_dense": test_gbn_freed_dense();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -448,4 +449,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_replay_rules.svh"
   `include "rgl_tests_held.svh"
   `include "rgl_tests_exact.svh"
+  `include "rgl_tests_gbn.svh"
 endclass
