@@ -438,15 +438,16 @@ yet, and known means that it runs and fails for a listed known issue.
        earlier unacknowledged flit and move the run back, and one names a
        later flit. Ranges and acknowledgements name only flits before B's
        own acknowledgement. Ten runs at x16, one with a retraining during
-       it. On the small build, four rounds at x4 with the channel delay set
-       so that B's messages take effect 1, 2, 3 and 4 cycles before the
-       first slot of A that sees them, then runs at x2 and x1. The slot
-       judge checks every slot of both ends. The test prints, per width, the
-       runs that met a freed run, the steps past a flit freed in the cycle
-       before the decision and the resends of a flit freed in the decision
-       cycle. It fails if fewer than all runs but one met a freed run, if
-       fewer than ten of each of those two (one on the small build) are
-       seen at full width, or if fewer naks than rounds moved a run back
+       it. On the small build, two runs in each of six settings: x4, x2 and
+       x1, each once with B's messages taking effect in the cycle before a
+       slot decision of A and once in a decision cycle. The slot judge
+       checks every slot of both ends. The test prints, per width, the runs
+       that met a freed run, the steps past a flit freed in the cycle before
+       the decision and the resends of a flit freed in the decision cycle.
+       It fails if fewer than all runs but one met a freed run, if fewer
+       than ten of each of those two are seen at x16 or fewer than one at
+       each width of the small build, or if fewer naks than settings moved
+       a run back
      - passes
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
@@ -488,20 +489,22 @@ In ``gbn_freed_dense`` the judge frames each transmitter's flits at the
 width that the reference model follows, so it also judges x2 and x1. The
 other replay tests frame at full width and judge only there.
 
-Two weaknesses are known:
+In ``gbn_freed_dense`` a message of B takes effect d cycles before the
+first slot of A that sees it, with d from 1 (the cycle before that slot's
+decision) to the slot length (the decision cycle of the slot before). The
+test sets d by retraining. At x4 d follows the channel delay from B to A.
+At x2 and x1 it keeps its value modulo 4 and otherwise follows the switch
+flits of the L0p change, which were seen to move with the delay from A to B
+only when the two ends take turns to request the change. The test goes
+round, each end requesting in turn, until d is reached.
 
-* At x2 and x1 the phase of B's messages against A's slots follows the
-  switch flits of the L0p change and did not move with the channel delay.
-  ``gbn_freed_dense`` reaches the two edges of the decision cycle at x16 and
-  x4, and at x2 and x1 only where that phase happens to fall on them (in
-  none of seeds 1 to 3 on the small build).
-* A retraining that a test starts with ``phy.retrain_now()`` at a rising
-  edge can come after the PHY model has taken the beat of that cycle. The
-  beat outlives the emptied channel, and with a channel delay longer than
-  the training (48 cycles) it arrives after ``phy_ready`` rises and puts
-  both receivers out of step. ``gbn_freed_dense`` trains for 110 cycles to
-  avoid it. The other tests that start retrainings this way use delays of
-  40 cycles or less by default.
+A retraining that a test starts with ``phy.retrain_now()`` at a rising
+edge can come after the PHY model has taken the beat of that cycle. The
+beat outlives the emptied channel, and with a channel delay longer than
+the training (48 cycles) it arrives after ``phy_ready`` rises and puts both
+receivers out of step. ``gbn_freed_dense`` trains for 110 cycles to avoid
+it. The other tests that start retrainings this way use delays of 40
+cycles or less by default.
 
 Link exits
 ~~~~~~~~~~

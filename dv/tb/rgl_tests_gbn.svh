@@ -371,14 +371,14 @@ function void gf_rewrite(longint c);
       // it may still be on their way
       if (high > real_ack - 1) high = real_ack - 1;
       if (high > low && low >= hd_base[0]) kind = GF_HELD;
-    end else if (p >= 0 && free && draw < 50 && gf_back_left > 0) begin
+    end else if (p >= 0 && free && draw < 57 && gf_back_left > 0) begin
       // a nak for an earlier flit moves the go-back-N back
       low = gf_pick_unacked(gf_ack, p - 3);
       if (low >= 0) begin
         kind = GF_NAK;
         gf_back_left--;
       end
-    end else if (p >= 0 && free && draw < 52 && gf_ahead_left > 0) begin
+    end else if (p >= 0 && free && draw < 60 && gf_ahead_left > 0) begin
       low = gf_pick_unacked(p + 3, hd_next[0] - 1);
       if (low >= 0) begin
         kind = GF_NAK;
@@ -498,43 +498,68 @@ task gf_run(string what, bit retrain);
 endtask
 
 // SMALL BUILD
-// A retraining brings both ends back to x4 with a new channel delay, which
-// moves the cycle in which B's messages take effect at A against A's slots.
-// The delay is chosen so that a message takes effect d cycles before the
-// first slot of A that sees it: d = 1 is the cycle before that slot's
-// decision, and d = 4 is the first share cycle of the slot before. A miss
-// is mended by moving the delay and retraining again. After an L0p change
-// the phase follows the switch flits, not the delay, so it is taken as it
-// comes at x2 and x1.
-task gf_reach(ref int delay, input int d, input string what);
-  int seen;
-  for (int k = 0; k < 3; k++) begin
-    phy.ch[0].next_delay = delay;
+// A retraining brings both ends back to x4 with new channel delays, and an
+// L0p change then takes them to the width wanted. A message of B takes
+// effect d cycles before the first slot of A that sees it: d = 1 is the
+// cycle before that slot's decision, and d = the slot length is the first
+// share cycle of the slot before. At x4 d follows the delay from B to A
+// alone. At x2 and x1 it keeps its value modulo 4, and the rest follows the
+// switch flits of the change. These were seen to move with the delay from
+// A to B only when the ends take turns to request the change, so a miss is
+// mended by going round again with the other end requesting and, every
+// second time, a longer delay from A to B.
+task gf_reach(ref int delay, input int code, input int d, input string what);
+  int seen, d4, extra;
+  d4 = (d - 1) % 4 + 1;
+  extra = 0;
+  for (int k = 0; k < 20; k++) begin
+    phy.ch[0].next_delay = delay + extra;
     phy.ch[1].next_delay = delay;
-    rgl_report::info($sformatf("%s: phy_ready falls; the channel delay becomes %0d cycles", what, delay));
+    rgl_report::info($sformatf(
+                     "%s: phy_ready falls; the channel delays become %0d cycles from A and %0d from B",
+                     what,
+                     delay + extra,
+                     delay
+                     ));
     phy.retrain_now();
     wait_cycles(phy.train_cycles + 300);
-    seen = gf_last_d;
-    if (now - gf_last_d_at > 16 || model.tx_w[0] != TB_LANES) seen = -1;
+    seen = now - gf_last_d_at > 16 || model.tx_w[0] != TB_LANES ? -1 : gf_last_d;
+    if (seen != d4) begin
+      if (seen > 0) delay += (seen - d4 + 4) % 4;
+      else delay++;
+      if (delay > 70) delay -= 8;
+      continue;
+    end
+    if (code != 0) begin
+      l0p_change(k % 2, code, what);
+      wait_cycles(20 * tb_beats_of(code));
+      seen = now - gf_last_d_at > 64 || model.tx_w[0] != tb_lanes_of(code) ? -1 : gf_last_d;
+    end
     rgl_report::info($sformatf(
-                     "%s: B's messages take effect %0d cycles before the first slot of A to see them, %0d wanted",
+                     "%s: B's messages take effect %0d cycles before the first slot of A to see them at x%0d, %0d wanted",
                      what,
                      seen,
+                     model.tx_w[0],
                      d
                      ));
     if (seen == d) return;
-    if (seen > 0) delay += (seen - d + 4) % 4;
-    else delay++;
-    if (delay > 90) delay -= 8;
+    if (k % 2) extra += 2;
+    if (delay + extra > 100) extra -= 16;
   end
-  rgl_report::error($sformatf("%s: case not reached, B's messages never took effect %0d cycles before a slot of A",
-                              what, d));
+  rgl_report::error($sformatf(
+                    "%s: case not reached, B's messages never took effect %0d cycles before a slot of A at x%0d",
+                    what,
+                    d,
+                    tb_lanes_of(
+                        code
+                    )
+                    ));
 endtask
 
 task test_gbn_freed_dense();
   int delay, rounds, runs, met, back;
   delay = ld_plusarg_int("delay", $urandom_range(12, 40));
-  rounds = TB_SMALL ? 4 : ld_plusarg_int("rounds", 10);
+  rounds = TB_SMALL ? 6 : ld_plusarg_int("rounds", 10);
   err_bring_up(delay, 3101);
   // A retraining started by the test can fall after the PHY model has taken
   // the beat of the same cycle, which then outlives the emptied channel. It
@@ -547,17 +572,11 @@ task test_gbn_freed_dense();
   for (int r = 0; r < rounds; r++) begin
     if (!TB_SMALL) gf_run($sformatf("run %0d", r), r == rounds / 2);
     else begin
-      string what;
-      what = $sformatf("round %0d", r);
-      gf_reach(delay, r + 1, what);
-      for (int k = 0; k < 2; k++) gf_run($sformatf("%s x4 run %0d", what, k), r == 0 && k == 1);
-      if (r >= 2) begin
-        l0p_change(r % 2, r == 2 ? 1 : 2, what);
-        gf_run($sformatf("%s x%0d run 0", what, model.tx_w[0]), 0);
-        l0p_change(1 - r % 2, r == 2 ? 2 : 1, what);
-        gf_run($sformatf("%s x%0d run 0", what, model.tx_w[0]), 0);
-        gf_run($sformatf("%s x%0d run 1", what, model.tx_w[0]), 0);
-      end
+      int code;
+      code = r / 2;
+      gf_reach(delay, code, r % 2 ? tb_beats_of(code) : 1, $sformatf("round %0d", r));
+      for (int k = 0; k < 2; k++)
+      gf_run($sformatf("round %0d x%0d run %0d", r, model.tx_w[0], k), r == 0 && k == 1);
     end
   end
   if (TB_SMALL) l0p_change(0, 0, "back to x4");
@@ -586,7 +605,7 @@ task test_gbn_freed_dense();
 
   // FLOORS
   // Every run gets ranges aimed at its next slots, so all but one must meet
-  // a freed run. At full width both edges of the decision must be met, and
+  // a freed run. Both edges of the decision must be met at every width, and
   // naks must move runs back.
   if (met < runs - 1)
     rgl_report::error($sformatf(
@@ -595,12 +614,13 @@ task test_gbn_freed_dense();
                       runs,
                       runs - 1
                       ));
-  if (gf_before_tight[0] < (TB_SMALL ? 1 : rounds) || gf_in[0] < (TB_SMALL ? 1 : rounds))
+  for (int c = 0; c <= (TB_SMALL ? 2 : 0); c++)
+  if (gf_before_tight[c] < (TB_SMALL ? 1 : rounds) || gf_in[c] < (TB_SMALL ? 1 : rounds))
     rgl_report::error($sformatf(
                       "case not reached at x%0d: %0d steps past a flit freed in the cycle before the decision and %0d resends of a flit freed in the decision cycle, expected at least %0d each",
-                      TB_LANES,
-                      gf_before_tight[0],
-                      gf_in[0],
+                      TB_LANES >> c,
+                      gf_before_tight[c],
+                      gf_in[c],
                       TB_SMALL ? 1 : rounds
                       ));
   if (back < rounds)
