@@ -114,6 +114,7 @@ class rgl_tests extends rgl_env;
       "timers_l0p_switch": test_timers_l0p_switch();
       "timers_replay_widths": test_timers_replay_widths();
       "replay_release_end": test_replay_release_end();
+      "gbn_freed_dense": test_gbn_freed_dense();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -459,4 +460,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_held_width.svh"
   `include "rgl_tests_l0p_after_switch.svh"
   `include "rgl_tests_timers.svh"
+  `include "rgl_tests_gbn.svh"
 endclass
