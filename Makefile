@@ -118,8 +118,8 @@ lint:
 TEST_JOBS ?= $(shell nproc)
 TEST_CHECKS = $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS)) $(addprefix small-,$(TOP_TESTS))
 TEST_FIRST_UNITS = ctrl formatter
-TEST_FIRST_TOP = timers_l0p_switch timers_across_widths timers_l0p_widths timers_nak_retry \
-  timers_replay_widths goodput replay_uncorrectable regs_counters ber_default replay_limit_retrain \
+TEST_FIRST_TOP = timers_l0p_switch timers_across_widths timers_l0p_widths timers_nak_retry gbn_freed_dense \
+  timers_replay_widths replay_held_random goodput replay_uncorrectable regs_counters ber_default replay_limit_retrain \
   l0p_corrupt lane_drop_retrain error_mix review_flag_wait cover_sel_queue_full lp_carrier_loss \
   credits_update_loss review_np_deadlock clean_traffic l0p_timeouts regs_retrain l0p_latency \
   credits_stalled_consumer l0p_retrain_mid l0p_index_wrap credits_np_exhausted \
