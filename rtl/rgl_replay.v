@@ -186,7 +186,10 @@ module rgl_replay #(
   wire [SEQ_W-1:0] held_missing = lp_msg[`RGL_HELD_MISSING];
   wire [SEQ_W-1:0] held_high = lp_msg[`RGL_HELD_HIGH];
 
-  wire [SEQ_W-1:0] span = seq_minus(next_reg, base_reg);
+  // span_reg is next_reg - base_reg, kept as a register of its own so that the ack test
+  // takes one subtract instead of two.
+  reg [SEQ_W-1:0] span_reg;
+  wire [SEQ_W-1:0] span = span_reg;
   wire [SEQ_W-1:0] ack_dist = seq_minus(lp_ack, base_reg);
   // The decisions test the ack without its distance from base_reg, which the free masks of
   // every row load. The span stays below half the sequence space, so an ack within it is
@@ -379,39 +382,55 @@ module rgl_replay #(
   // passes a waiting pointer sets them all. A step clears the flag of its flit unless
   // a go-back-N nak names that flit. The flag of a row written or copied in the cycle
   // is that of its number after the cycle.
-  wire ahead_all = (restart_now & ~start_at_nak) | (~restart_now & ~ptr_to_resent & ptr_acked);
-  wire ahead_nak = restart_now & start_at_nak;
-  wire write_ahead = restart_now | ptr_to_resent | ptr_acked |
+  // Each flag's value for a restart at the nak, for a step and for a hold is formed
+  // from early terms, and the late restart and nak terms only select among them.
+  // The select terms are formed for both outcomes of the ack test, which comes last.
+  wire expire_any = timer_run & timer_due & (replay_timer != 16'd0);
+  wire expire_if_ack = expire_any & (lp_ack == base_reg);
+  wire nak_stored = nak_in_row | nak_in_side;
+  wire gbn_nak_if_ack = msg_gbn & nak_stored & ~seq_before(nak_seq, lp_ack);
+  wire gbn_nak_if_none = msg_gbn & nak_stored;
+  wire nak_restarts = ~gbn_on_reg | gbn_nak_older;
+  wire restart_if_ack = expire_if_ack | retrain_resume | (gbn_nak_if_ack & nak_restarts);
+  wire restart_if_none = expire_any | retrain_resume | (gbn_nak_if_none & nak_restarts);
+  wire set_if_ack = ((expire_if_ack | retrain_resume) & restart_if_ack) |
+      (~restart_if_ack & ~gbn_step & seq_before(gbn_ptr_reg, lp_ack));
+  wire set_if_none = expire_any | retrain_resume;
+  wire fix_if_ack = ~restart_if_ack & gbn_nak_if_ack;
+  wire fix_if_none = ~restart_if_none & gbn_nak_if_none;
+  wire flags_restart = ack_ok ? restart_if_ack : restart_if_none;
+  wire flags_set = ack_ok ? set_if_ack : set_if_none;
+  wire step_fix = ack_ok ? fix_if_ack : fix_if_none;
+  wire write_ahead = restart_now | gbn_step | ptr_acked |
       (~seq_before(next_reg, gbn_ptr_reg) & ~(gbn_past & (next_reg == gbn_ptr_reg)));
-  wire [ROWS-1:0] resent_row = {{(ROWS - 1) {1'b0}}, ptr_to_resent & ~gbn_in_side0 & ~gbn_in_side1} <<
-      gbn_eff[ROW_W-1:0];
-  wire [SIDE-1:0] resent_side = {SIDE{ptr_to_resent}} & {gbn_in_side1, gbn_in_side0};
+  wire step_row = gbn_step & ~gbn_in_side0 & ~gbn_in_side1;
+  wire [SIDE-1:0] step_side = {SIDE{gbn_step}} & {gbn_in_side1, gbn_in_side0};
   wire head_ahead = gbn_ahead_reg[queue_head_seq[ROW_W-1:0]];
+  wire head_from_nak = ~seq_before(queue_head_seq, nak_seq);
   reg [ROWS-1:0] ahead_next;
   reg [SIDE-1:0] side_ahead_next;
   reg row_from_nak;
+  reg row_hit;
   integer f;
 
   always @(*) begin
     for (f = 0; f < ROWS; f = f + 1) begin
       row_from_nak = ~seq_before(row_seq_reg[f], nak_seq);
-      if (ahead_nak) ahead_next[f] = row_from_nak;
-      else if (ahead_all) ahead_next[f] = 1'b1;
-      else ahead_next[f] = gbn_ahead_reg[f] & ~(resent_row[f] & ~(gbn_start_nak & row_from_nak));
+      row_hit = step_row & (gbn_eff[ROW_W-1:0] == f[ROW_W-1:0]);
+      ahead_next[f] = flags_set | (flags_restart ? row_from_nak : gbn_ahead_reg[f] & ~row_hit) |
+          (step_fix & gbn_ahead_reg[f] & row_hit & row_from_nak);
     end
     for (f = 0; f < SIDE; f = f + 1) begin
       row_from_nak = ~seq_before(side_seq_reg[f], nak_seq);
-      if (ahead_nak) side_ahead_next[f] = row_from_nak;
-      else if (ahead_all) side_ahead_next[f] = 1'b1;
-      else begin
-        side_ahead_next[f] = gbn_side_ahead_reg[f] &
-            ~(resent_side[f] & ~(gbn_start_nak & row_from_nak));
-      end
+      row_hit = step_side[f];
+      side_ahead_next[f] = flags_set |
+          (flags_restart ? row_from_nak : gbn_side_ahead_reg[f] & ~row_hit) |
+          (step_fix & gbn_side_ahead_reg[f] & row_hit & row_from_nak);
     end
     if (t2_write) ahead_next[next_reg[ROW_W-1:0]] = write_ahead;
+    // a copy is decided only with a selective resend, never with a step
     if (decide && sel_copy) begin
-      side_ahead_next[sel_copy_index] = ahead_nak ? ~seq_before(queue_head_seq, nak_seq) :
-          ahead_all | head_ahead;
+      side_ahead_next[sel_copy_index] = flags_set | (flags_restart ? head_from_nak : head_ahead);
     end
   end
 
@@ -446,6 +465,12 @@ module rgl_replay #(
   wire [QUEUE_W:0] queue_count_more = queue_count_reg + 1'b1;
   wire [QUEUE_W:0] queue_count_less = queue_count_reg - 1'b1;
 
+  // all four outcomes of the span, selected late by the ack and the row write
+  wire [SEQ_W-1:0] ack_ahead_one = ack_ahead + 1'b1;
+  wire [SEQ_W-1:0] span_one = span_reg + 1'b1;
+  wire [SEQ_W-1:0] span_next = ack_ok ? (t2_write ? ack_ahead_one : ack_ahead) :
+      (t2_write ? span_one : span_reg);
+
   // CONTROL STATE
   integer i;
 
@@ -454,6 +479,7 @@ module rgl_replay #(
       row_valid_reg <= {ROWS{1'b0}};
       next_reg <= {SEQ_W{1'b0}};
       base_reg <= {SEQ_W{1'b0}};
+      span_reg <= {SEQ_W{1'b0}};
       side_valid_reg <= {SIDE{1'b0}};
       queue_head_reg <= {QUEUE_W{1'b0}};
       queue_count_reg <= {(QUEUE_W + 1) {1'b0}};
@@ -481,6 +507,7 @@ module rgl_replay #(
 
       if (t2_write) next_reg <= next_reg + 1'b1;
       if (ack_ok) base_reg <= lp_ack;
+      span_reg <= span_next;
 
       // side store
       for (i = 0; i < SIDE; i = i + 1) begin

@@ -10,6 +10,7 @@ module rgl_replay_checker #(
     input logic                   link_reset,
     input logic [ `RGL_SEQ_W-1:0] next_reg,
     input logic [ `RGL_SEQ_W-1:0] base_reg,
+    input logic [ `RGL_SEQ_W-1:0] span_reg,
     input logic [       ROWS-1:0] row_valid_reg,
     input logic [       ROWS-1:0] free_mask,
     input logic [            1:0] side_valid_reg,
@@ -47,6 +48,10 @@ module rgl_replay_checker #(
 
   // WINDOW
   wire [SeqW-1:0] span = next_reg - base_reg;
+
+  a_span_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) span_reg == span)
+  else $error("span register %0d differs from next minus base %0d", span_reg, span);
 
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, span} <= (SeqW + 1)'(`RGL_SEQ_HALF))
@@ -384,6 +389,7 @@ bind rgl_replay rgl_replay_checker #(
     .link_reset     (link_reset),
     .next_reg       (next_reg),
     .base_reg       (base_reg),
+    .span_reg       (span_reg),
     .row_valid_reg  (row_valid_reg),
     .free_mask      (free_mask),
     .side_valid_reg (side_valid_reg),

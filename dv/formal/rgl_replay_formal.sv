@@ -335,6 +335,7 @@ module rgl_replay_formal #(
   // Proved for the row of the watched number, which is free, so they hold for
   // every row, and the later proofs assume them for all rows.
   wire p_span = {1'b0, span} <= `RGL_SEQ_HALF;
+  wire p_span_copy = u_replay.span_reg == span;
   wire p_queue = queue_count <= QUEUE;
   // the head's number is kept apart from the queue, so it is tied to the entry here
   wire p_queue_head = queue_count == 5'd0 || head_seq == queue_head_entry;
@@ -377,6 +378,7 @@ module rgl_replay_formal #(
       always @(*) begin
         if (check) begin
           i_span : assert (p_span);
+          i_span_copy : assert (p_span_copy);
           i_queue : assert (p_queue);
           a_queue_head : assert (p_queue_head);
           i_new_span : assert (p_new_span);
@@ -388,7 +390,7 @@ module rgl_replay_formal #(
     end else begin : g_rows_assumed
       always @(*) begin
         if (check) begin
-          assume (p_span && p_queue && p_queue_head && p_new_span);
+          assume (p_span && p_span_copy && p_queue && p_queue_head && p_new_span);
           assume (&row_owned);
           assume (!new_pending || !row_valid[next_row]);
         end
