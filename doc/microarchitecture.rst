@@ -156,6 +156,18 @@ go-back-N that is not running, so they need no other upkeep. The replay
 checker compares the flag of every stored flit with the formula in every
 cycle of a go-back-N, with the resent bit as the nak compare below leaves it.
 
+The ack test comes late in the cycle and every flag depends on it, so we keep
+its path short:
+
+* ``span_reg`` holds ``next_reg`` − ``base_reg``, so the ack test is one
+  subtract from ``next_reg`` and one compare. Its four next values (ack or
+  none, row write or none) are formed ahead and selected late. The replay
+  checker asserts that it equals the difference in every cycle.
+* The restart, flag-set and nak-fix terms are formed once for an ack that
+  counts and once for none, and the ack test selects between them.
+* Each flag's value after a restart at the nak, after a step and while the
+  pointer holds comes from early terms, and these three terms only select.
+
 The number to resend is found in the same cycle. Every flagged entry sets the
 spot of its own number, one of 1024, through the top bits of the number its
 row holds, so no spot depends on the pointer. The flagged numbers lie within
