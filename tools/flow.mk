@@ -58,13 +58,16 @@ sim_run = cd $(ROOT) && mkdir -p $(SIM_STATUS_DIR) && rm -f $(SIM_STATUS_DIR)/$(
 sim_build = cd $(ROOT) && $(SIM) elab $(SIM_FLAGS) -f $(RTL_LIST) --top $(TOP) -G LANES=$(1)
 
 # $(call top_test,TEST,SEED): dv/tb runs TEST, chosen by +test=TEST, with
-# the design starting from a random state
+# the design starting from a random state. make test runs one test per core,
+# so each simulates on one thread: on more threads a test took some 40% more
+# CPU time for the same wall time.
 TB_LIST = dv/tb/tb.f
 TB_TOP = tb
-top_test = $(call sim_run,top-$(1),$(2),-f $(TB_LIST) --top $(TB_TOP) +test=$(1) $(call sim_random_start,$(2),$(TOP)))
+SIM_TEST_FLAGS ?= --threads 1 --build-threads 1
+top_test = $(call sim_run,top-$(1),$(2),$(SIM_TEST_FLAGS) -f $(TB_LIST) --top $(TB_TOP) +test=$(1) $(call sim_random_start,$(2),$(TOP)))
 # $(call top_test_small,TEST,SEED): TEST on the small build, the testbench
 # built for four lanes
-top_test_small = $(call sim_run,small-$(1),$(2),-f $(TB_LIST) --top $(TB_TOP) +define+TB_LANES=4 +test=$(1) $(call sim_random_start,$(2),$(TOP)))
+top_test_small = $(call sim_run,small-$(1),$(2),$(SIM_TEST_FLAGS) -f $(TB_LIST) --top $(TB_TOP) +define+TB_LANES=4 +test=$(1) $(call sim_random_start,$(2),$(TOP)))
 
 # ELABORATION
 # The macros are trusted port declarations, so their simulation models
