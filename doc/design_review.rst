@@ -803,8 +803,9 @@ the same values in every cycle, so it was not sent for a review of its own.
      - Each ended packet is counted at its start segment, found from the
        ends after it, so no owner is selected. The limit add is a parallel
        prefix add (microarchitecture notes, receive credits).
-     - ``make synth`` (synthesis step), flow control +13.7 ps on the large
-       build; ``credits_exact_returns``, formatter unit test
+     - ``make synth`` (synthesis step), flow control +26.0 ps on the large
+       build (README, Synthesis by unit); ``credits_exact_returns``,
+       formatter unit test
 
 
 Review of the go-back-N flags
@@ -899,6 +900,7 @@ where the count was above zero.
        is compared with every row for the flags.
      - minor
      - Agreed. Both are off the decision and timed in whole-design synthesis.
-     - synthesis step of ``make synth`` at 2285.714 ps: replay unit
-       -78.7 ps (small) and +19.4 ps (large), paths into the packer +3.3 ps
-       and -58.6 ps
+     - synthesis step of ``make synth`` at 2285.714 ps, with the flag
+       update formed ahead of a late select: replay unit -98.4 ps (small)
+       and -33.0 ps (large), packer +67.3 ps and +83.5 ps (README,
+       Synthesis by unit)
