@@ -770,10 +770,10 @@ are answered in the microarchitecture notes as the RTL does them.
        onto it.
      - ``gbn_nak_later``
    * - N6
-     - A ``REPLAY_TIMER`` shorter than a slot expires late, as the flit is
+     - A ``REPLAY_TIMER`` no longer than a slot expires late, as the flit is
        known to be new only at its row write.
      - minor
-     - Not changed. The Registers table gives 1 to 15 as not supported.
+     - Not changed. The Registers table gives 1 to 16 as not supported.
      - none
 
 

@@ -1342,7 +1342,7 @@ bits read 0.
      - ``REPLAY_TIMER``
      - RW
      - 512
-     - [15:0] replay timer in cycles; 1 to 15 are not supported
+     - [15:0] replay timer in cycles; 1 to 16 are not supported
    * - 0x024
      - ``REPLAY_LIMIT``
      - RW
