@@ -538,6 +538,33 @@ yet, and known means that it runs and fails for a listed known issue.
        each width of the small build, or if fewer naks than settings moved
        a run back
      - passes
+   * - timer_writes
+     - each timer and limit register written while its count or interval
+       runs. The event it governs must fall where the old value or the new
+       one puts it (Timers), and never earlier, as the specification leaves
+       open whether a running count sees the new value. ``L0P_ABANDON_LIMIT``
+       from 300 to 900 and from 900 to 300 after the request was sent, and
+       ``L0P_ACK_LIMIT`` from 60 to 4000 at the answering end between R4 of
+       the request and the forming of its answer, at full and at the
+       narrowest width. ``REPLAY_TIMER`` from 120 to 400 and from 400 to 150
+       after its start, then from 150 to 400 one to four cycles before the
+       expiry that 150 gives, with every expiry seen on ``irq``.
+       ``REPLAY_LIMIT`` from 0 to 200 in the cycle before an expiry, in it
+       and one and two cycles after it, and from 3 to 200 after the first
+       expiry. ``BAD_LIMIT`` from 0 to 200 in every phase of the flit
+       period during a run of 60 bad flits, and from 12 to 200 after the
+       fourth. ``NAK_RETRY`` from 150 to 500 and ``HELD_REPEAT`` from 30 to
+       200 after three messages of a series. ``INIT_TIMEOUT`` from 60 to 4000
+       seven cycles after entering active, with a channel of 110 cycles. Each
+       part fails as not reached unless the count ran at the write and the
+       write took effect in the phase wanted. Writes from 0 are made only to
+       ``REPLAY_LIMIT`` and ``BAD_LIMIT``, and ``REPLAY_TIMER`` is written
+       here only between non-zero values. In the other registers 0 is no off
+       value: it puts the event at the start, so a write from it cannot show
+       an early event. A write to a value below a count that has already
+       passed it is not made, because the specification gives no cycle for
+       the event then
+     - passes
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx

@@ -115,6 +115,7 @@ class rgl_tests extends rgl_env;
       "timers_replay_widths": test_timers_replay_widths();
       "replay_release_end": test_replay_release_end();
       "gbn_freed_dense": test_gbn_freed_dense();
+      "timer_writes": test_timer_writes();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -461,4 +462,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_l0p_after_switch.svh"
   `include "rgl_tests_timers.svh"
   `include "rgl_tests_gbn.svh"
+  `include "rgl_tests_writes.svh"
 endclass
