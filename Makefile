@@ -38,7 +38,7 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   bad_limit_retrain \
   bad_limit_link_lost_traffic \
   link_down_held_beat \
-  replay_timer_ack_start replay_timer_new_start replay_timer_counters \
+  replay_timer_ack_start replay_timer_new_start replay_timer_counters replay_timer_write \
   gbn_nak_later resend_count_exit \
   replay_held_gbn_retrain replay_held_gbn_timer replay_held_random \
   replay_ack_held_resend replay_nak_freed_ignored \
@@ -57,7 +57,7 @@ endif
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-KNOWN_FAIL ?=
+KNOWN_FAIL ?= top-replay_timer_write small-replay_timer_write
 export KNOWN_FAIL
 
 # MUTANTS

@@ -94,6 +94,7 @@ class rgl_tests extends rgl_env;
       "replay_timer_ack_start": test_replay_timer_ack_start();
       "replay_timer_new_start": test_replay_timer_new_start();
       "replay_timer_counters": test_replay_timer_counters();
+      "replay_timer_write": test_replay_timer_write();
       "gbn_nak_later": test_gbn_nak_later();
       "resend_count_exit": test_resend_count_exit();
       "replay_held_gbn_retrain": test_replay_held_gbn_retrain();
@@ -461,4 +462,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_l0p_after_switch.svh"
   `include "rgl_tests_timers.svh"
   `include "rgl_tests_gbn.svh"
+  `include "rgl_tests_timer_write.svh"
 endclass
