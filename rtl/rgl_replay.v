@@ -141,6 +141,8 @@ module rgl_replay #(
   reg timer_cleared_reg;
   reg due_load_reg;  // timer_reg + 1 reaches REPLAY_TIMER after a load
   reg due_count_reg;  // and after a count
+  reg due_clear_reg;  // and after a clear
+  reg timer_off_reg;  // REPLAY_TIMER is 0
   reg [7:0] expiries_reg;
   reg phy_ready_reg;
   reg row_free_reg;
@@ -339,11 +341,13 @@ module rgl_replay #(
   wire timer_run = active & (span != {SEQ_W{1'b0}});
   wire timer_load = t2_write & (span == {SEQ_W{1'b0}});
   // The compares are made a cycle ahead, one for each way the timer can change, and
-  // each is registered apart so that no late select comes before a compare.
+  // each is registered apart so that no late select comes before a compare. The off
+  // test is registered with them, so the expiry in a cycle uses REPLAY_TIMER of the
+  // cycle before throughout and never gates a flag with a newer value than its own.
   wire due_clear = replay_timer[15:1] == 15'd0;
-  wire timer_due = timer_loaded_reg ? due_load_reg : timer_cleared_reg ? due_clear : due_count_reg;
-  wire timer_expire = timer_run & ~ack_progress & timer_due &
-      (replay_timer != 16'd0);
+  wire timer_due = timer_loaded_reg ? due_load_reg : timer_cleared_reg ? due_clear_reg :
+      due_count_reg;
+  wire timer_expire = timer_run & ~ack_progress & timer_due & ~timer_off_reg;
   wire timer_clear = ~timer_run | ack_progress | timer_expire;
   wire [16:0] timer_two = {1'b0, timer_reg} + 17'd2;
   wire [16:0] age_one = {12'd0, slot_age_reg} + 17'd1;
@@ -385,7 +389,7 @@ module rgl_replay #(
   // Each flag's value for a restart at the nak, for a step and for a hold is formed
   // from early terms, and the late restart and nak terms only select among them.
   // The select terms are formed for both outcomes of the ack test, which comes last.
-  wire expire_any = timer_run & timer_due & (replay_timer != 16'd0);
+  wire expire_any = timer_run & timer_due & ~timer_off_reg;
   wire expire_if_ack = expire_any & (lp_ack == base_reg);
   wire nak_stored = nak_in_row | nak_in_side;
   wire gbn_nak_if_ack = msg_gbn & nak_stored & ~seq_before(nak_seq, lp_ack);
@@ -537,9 +541,11 @@ module rgl_replay #(
       // timer and expiry count
       if (decide || ack_progress) slot_age_reg <= 5'd1;
       else if (slot_age_reg != 5'd31) slot_age_reg <= slot_age_reg + 1'b1;
+      // The count stops at its top while the timer is off, so a later write of
+      // REPLAY_TIMER finds it past the new value instead of wrapped below it.
       if (timer_load) timer_reg <= {11'd0, slot_age_reg};
       else if (timer_clear) timer_reg <= 16'd0;
-      else timer_reg <= timer_reg + 1'b1;
+      else if (timer_reg != 16'hffff) timer_reg <= timer_reg + 1'b1;
       timer_loaded_reg <= timer_load;
       timer_cleared_reg <= ~timer_load & timer_clear;
       due_load_reg <= due_load;
@@ -571,6 +577,17 @@ module rgl_replay #(
   always @(posedge clk) begin
     if (!rst_n) phy_ready_reg <= 1'b0;
     else phy_ready_reg <= phy_ready;
+  end
+
+  // REPLAY_TIMER TESTS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      due_clear_reg <= 1'b0;
+      timer_off_reg <= 1'b1;
+    end else begin
+      due_clear_reg <= due_clear;
+      timer_off_reg <= replay_timer == 16'd0;
+    end
   end
 
   // ROW NUMBERS, SIDE NUMBERS AND QUEUE ENTRIES
