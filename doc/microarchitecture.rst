@@ -194,8 +194,14 @@ in the same cycle wins over it, as its start is older.
 The replay timer starts when a new flit is written while none is
 unacknowledged, loaded with the cycles since the slot's first share cycle (or
 since a later ack progress), so it counts from that share cycle at every
-width. Its compares with ``REPLAY_TIMER`` are made a cycle ahead and
-registered, one for each way the timer can change.
+width. Every test of ``REPLAY_TIMER`` is made a cycle ahead and
+registered: the compare with the count for each way the timer can change
+(loaded, counted or cleared) and the test for 0. The expiry in a cycle
+therefore uses the value held in the cycle before, and a running count sees
+a write one cycle after the register does. The count stops at 0xFFFF
+instead of wrapping. It gets there only while the timer is off, and a
+non-zero value written after that expires the timer in the cycle after the
+register first holds it.
 
 Resends are counted in T3 of the link-payload share, with the transmitter's
 flit count, so a slot that a link exit turns into an init flit counts as
