@@ -167,7 +167,7 @@ yet, and known means that it runs and fails for a listed known issue.
        start, one 1 cycle after and one in the start cycle; 20 random writes
        from 0 with a count of 2 or more, 20 to 0 and 10 between non-zero
        values
-     - known
+     - passes
    * - gbn_nak_later
      - with B's acknowledgement held and the timer off, a go-back-N nak from
        B for n1 and, 0 to 12 flits later, one for n1 + 28, which the running
