@@ -41,7 +41,10 @@ module rgl_replay_checker #(
     input logic [ `RGL_SEQ_W-1:0] gbn_ptr_reg,
     input logic                   gbn_past,
     input logic [       ROWS-1:0] gbn_ahead_reg,
-    input logic [            1:0] gbn_side_ahead_reg
+    input logic [            1:0] gbn_side_ahead_reg,
+    input logic [           15:0] replay_timer,
+    input logic [           15:0] timer_reg,
+    input logic                   timer_expiry
 );
 
   localparam int SeqW = `RGL_SEQ_W;
@@ -373,6 +376,27 @@ module rgl_replay_checker #(
   else $error("go-back-N flags %h (side %b) differ from the pointer %0d", ahead_wrong,
       side_ahead_wrong, gbn_ptr_reg);
 
+  // REPLAY TIMER
+  // The unit compares the count with REPLAY_TIMER a cycle ahead. Its expiry
+  // must still be the compare with the value the register holds in the cycle
+  // of use, so that a write takes effect from the first cycle that holds it.
+  wire timer_running = active && span != '0;
+  wire ack_progress = lp_use && ack_dist <= span && ack_dist != '0;
+  wire [16:0] timer_one = {1'b0, timer_reg} + 17'd1;
+  wire expiry_due = timer_running && !ack_progress && replay_timer != 16'd0 &&
+      timer_one >= {1'b0, replay_timer};
+
+  a_timer_expiry :
+  assert property (@(posedge clk) disable iff (!rst_n) timer_expiry == expiry_due)
+  else
+    $error(
+        "timer expiry %b with count %0d and REPLAY_TIMER %0d, expected %b",
+        $sampled(timer_expiry),
+        $sampled(timer_reg),
+        $sampled(replay_timer),
+        $sampled(expiry_due)
+    );
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out_valid, slot_new, row_free}))
   else $error("control output unknown");
@@ -420,5 +444,8 @@ bind rgl_replay rgl_replay_checker #(
     .gbn_ptr_reg    (gbn_ptr_reg),
     .gbn_past       (gbn_past),
     .gbn_ahead_reg  (gbn_ahead_reg),
-    .gbn_side_ahead_reg(gbn_side_ahead_reg)
+    .gbn_side_ahead_reg(gbn_side_ahead_reg),
+    .replay_timer   (replay_timer),
+    .timer_reg      (timer_reg),
+    .timer_expiry   (ev_timer_expiry)
 );
