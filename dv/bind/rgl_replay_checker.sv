@@ -377,23 +377,27 @@ module rgl_replay_checker #(
       side_ahead_wrong, gbn_ptr_reg);
 
   // REPLAY TIMER
-  // The unit compares the count with REPLAY_TIMER a cycle ahead. Its expiry
-  // must still be the compare with the value the register holds in the cycle
-  // of use, so that a write takes effect from the first cycle that holds it.
+  // Every part of the expiry decision uses the value REPLAY_TIMER held in the
+  // cycle before, so a running count sees a write one cycle after the
+  // register holds it.
   wire timer_running = active && span != '0;
   wire ack_progress = lp_use && ack_dist <= span && ack_dist != '0;
   wire [16:0] timer_one = {1'b0, timer_reg} + 17'd1;
-  wire expiry_due = timer_running && !ack_progress && replay_timer != 16'd0 &&
-      timer_one >= {1'b0, replay_timer};
+  logic [15:0] replay_timer_last;
+
+  always_ff @(posedge clk) replay_timer_last <= replay_timer;
+
+  wire expiry_due = timer_running && !ack_progress && replay_timer_last != 16'd0 &&
+      timer_one >= {1'b0, replay_timer_last};
 
   a_timer_expiry :
   assert property (@(posedge clk) disable iff (!rst_n) timer_expiry == expiry_due)
   else
     $error(
-        "timer expiry %b with count %0d and REPLAY_TIMER %0d, expected %b",
+        "timer expiry %b with count %0d and REPLAY_TIMER %0d in the cycle before, expected %b",
         $sampled(timer_expiry),
         $sampled(timer_reg),
-        $sampled(replay_timer),
+        $sampled(replay_timer_last),
         $sampled(expiry_due)
     );
 
