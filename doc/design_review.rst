@@ -11,7 +11,8 @@ past its window and the merged source's amounts formed a cycle ahead, were
 reviewed the same way before their RTL (sections below). A fifth, the
 link-exit rules and the L0p switch found by counting frames from the
 announcement, was reviewed only after its RTL had been written. The
-go-back-N flags were reviewed before their RTL.
+go-back-N flags and the replay timer's tests of ``REPLAY_TIMER`` were
+reviewed before their RTL.
 
 .. list-table::
    :header-rows: 1
@@ -904,3 +905,99 @@ where the count was above zero.
        update formed ahead of a late select: replay unit -98.4 ps (small)
        and -33.0 ps (large), packer +67.3 ps and +83.5 ps (README,
        Synthesis by unit)
+
+
+Review of the replay timer's REPLAY_TIMER tests
+-----------------------------------------------
+
+The replay timer's due flags are formed a cycle ahead against
+``REPLAY_TIMER``, while its test for 0 and its test for a value of at most 1
+were made on the value of the cycle of use. In the first cycle after a write
+from 0, a flag formed against 0 was therefore gated with the new value, and
+the timer expired however recently it had started. The proposed change gave
+the replay unit the register's next value from the register block, to form
+the due flags against. Its description was reviewed before its RTL, from the
+requirements, the interface specification, the description and the RTL of
+the replay unit, the register block and every other consumer of a timer or
+limit register. The review worked writes from 0, to 0 and between non-zero
+values in the cycles of a load, a count, a clear, an expiry and an
+acknowledgement, partial strobes, writes to other addresses and resets by
+hand, found the proposal's logic right in each, and found no other timer or
+limit register compared a cycle ahead. It synthesized the small build. A
+formal proof of the timer rule, run on a copy of the proposal, found the
+count's wrap (T2). The change as built keeps the register block as it was
+and registers the two tests beside the due flags (T1), and stops the count
+at 0xFFFF (T2). When a count already past a new value expires, and what the
+count does while the timer is off, are stated in the microarchitecture notes
+as the RTL does them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 9 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - T1
+     - Small build, whole-design synthesis at 2285.714 ps: with the next
+       value taken from the register's D, the path from ``PADDR`` through
+       the address decode, the read-data mux, the strobe merge and a 17-bit
+       ripple compare into ``due_count_reg`` misses by 248.8 ps, against
+       98.4 ps for the worst path before. With the next value merged from
+       the register itself, the worst path misses by 148.7 ps.
+     - serious
+     - No new port. The replay unit registers the test for 0 and the test
+       for at most 1 beside the due flags, so the expiry in a cycle uses
+       ``REPLAY_TIMER`` of the cycle before throughout, and a running count
+       sees a write one cycle after the register does, which the
+       specification leaves free. That form without T2's stop,
+       synthesized in the review, put ``due_count_reg`` at +986.8 ps; the worst path, on the go-back-N
+       flags and not touched by the change, moved between -98 and -223 ps
+       across the review's runs.
+     - ``replay_timer_write`` (both builds), the replay checker's
+       ``a_timer_expiry``; ``make synth`` not run on this change
+   * - T2
+     - With ``REPLAY_TIMER`` 0 the count wraps at 65,536. Started in 1000
+       and written to 200 when the wrapped count is 10, the timer expires
+       189 cycles later, neither in the first cycles of the new value nor
+       from the next start. The flag formed at a count of 0xFFFF against the
+       new value also disagrees with the wrapped count.
+     - minor
+     - The count stops at 0xFFFF. A write after such a run expires the
+       timer in the cycle after the register first holds the new value.
+     - none yet, as no test keeps the timer off for 65,536 cycles
+   * - T3
+     - Small build at x1, ``REPLAY_TIMER`` 16: a slot that sends a new flit
+       while none is unacknowledged has its first share cycle in 2000, its
+       row write and timer load come in 2016, and the timer expires in 2017
+       instead of 2016, so ``phy_retrain`` (``REPLAY_LIMIT`` 1) and
+       ``TIMER_EXPIRIES`` follow a cycle late.
+     - minor
+     - No change with this fix. The flit is known to be new only at its row
+       write (N6), and the Registers table lists only 1 to 15 as not
+       supported. Listed under known issues.
+     - none
+   * - T4
+     - The timer runs, and its expiries count toward ``REPLAY_LIMIT``, while
+       ``phy_ready`` is low. With ``REPLAY_TIMER`` 1, or ``REPLAY_TIMER``
+       times ``REPLAY_LIMIT`` below the retraining time plus a round trip
+       (16 and 4 on the large build), the block retrains again before any
+       resent flit can be acknowledged, and the link never recovers. Worked
+       by hand, not simulated.
+     - moderate
+     - No change with this fix, as the specification sets no bound on the
+       two registers. Listed under known issues.
+     - none
+   * - T5
+     - A check that compares the expiry with the RTL's own count passes T2
+       and T3, where the count differs from the cycles since the start that
+       the specification gives.
+     - minor
+     - The replay checker states the rule on the count with
+       ``REPLAY_TIMER`` of the cycle before. ``replay_timer_write`` follows
+       the timer's starts from the ports, as the specification gives them,
+       and judges every expiry against them, so it does not depend on the
+       count.
+     - ``replay_timer_write``; T3 is reached by no test
