@@ -721,6 +721,12 @@ check                        property                                        kin
                              slots of four beats)
 ``formal-rx_sequencer``      flits are delivered in sequence order, each     bounded, depth 16
                              number once (64 hold slots, flits as beats)
+``formal-replay_timer``      the replay timer expires exactly when it runs,  k-induction, depth 2
+                             no ack makes progress, and the value
+                             ``REPLAY_TIMER`` held in the cycle before is
+                             not 0 and is reached by the count plus one,
+                             whatever was written (``LANES=4``; also
+                             ``a_timer_expiry`` in ``rgl_replay_checker``)
 ===========================  ==============================================  ======================
 
 Replay rows

@@ -3,8 +3,9 @@
 # from the root folder with its work folder in build/formal/NAME. The proofs
 # run side by side, FORMAL_JOBS at a time, and report in list order. Only a
 # proof that ends PASS passes: a failed, undecided or timed-out proof is FAIL.
-# The replay_* proofs form a chain in which each assumes what the ones before
-# it prove (doc/test_plan.rst), so the chain holds only when all of them pass.
+# The replay_* proofs, all but replay_timer, form a chain in which each assumes
+# what the ones before it prove (doc/test_plan.rst), so the chain holds only
+# when all of them pass. The replay_timer proof assumes none of them.
 FORMAL_PROOFS = $(sort $(basename $(notdir $(wildcard $(ROOT)/dv/formal/*.sby))))
 FORMAL_DIR = $(BUILD_DIR)/formal
 # Two at a time, because CI runs the proofs beside the tests: with every proof

@@ -1,4 +1,4 @@
-// Formal harness of the replay unit: row ownership, acknowledgements, resends and the nak bound.
+// Formal harness of the replay unit: row ownership, acknowledgements, resends, the nak bound and the replay timer.
 
 `include "rgl_defs.vh"
 
@@ -320,12 +320,15 @@ module rgl_replay_formal #(
   // The proofs form a chain. Proof STEP asserts its own group and assumes the
   // groups of the proofs before it: 1 rows, 2 side store, 3 storage of the
   // watched number, 4 resends, 5 the nak bound. STEP 6 assumes them all and
-  // checks the cover points.
+  // checks the cover points. STEP 7, the replay timer, stands apart and
+  // assumes none of them.
   localparam G_ROWS = 1;
   localparam G_SIDE = 2;
   localparam G_STORE = 3;
   localparam G_RESEND = 4;
   localparam G_NAK = 5;
+  localparam G_COVER = 6;
+  localparam G_TIMER = 7;
 
   wire check = rst_n & ~link_reset;
   wire [ROW_W-1:0] watch_row = watch_seq[ROW_W-1:0];
@@ -371,6 +374,22 @@ module rgl_replay_formal #(
   wire p_nak_resent = !(nak_on_reg && decide && active && nak_slots_reg == QUEUE - 1) ||
       resend_watched;
 
+  // replay timer
+  // Every part of the expiry decision uses the value REPLAY_TIMER held in the
+  // cycle before. The unit's own run and progress terms are taken, because its
+  // ack test rests on the span invariants of the chain, which this proof does
+  // not assume.
+  reg [15:0] replay_timer_last;
+
+  always @(posedge clk) replay_timer_last <= replay_timer;
+
+  wire timer_running = u_replay.timer_run;
+  wire ack_progress = u_replay.ack_progress;
+  wire [16:0] timer_one = {1'b0, u_replay.timer_reg} + 17'd1;
+  wire expiry_due = timer_running & ~ack_progress & (replay_timer_last != 16'd0) &
+      (timer_one >= {1'b0, replay_timer_last});
+  wire p_timer_expiry = u_replay.timer_expire == expiry_due;
+
   // Only the groups that a proof uses are built, so each model keeps only
   // the logic that its properties read.
   generate
@@ -387,7 +406,7 @@ module rgl_replay_formal #(
           a_write_free_row : assert (p_write_free_row);
         end
       end
-    end else begin : g_rows_assumed
+    end else if (STEP <= G_COVER) begin : g_rows_assumed
       always @(*) begin
         if (check) begin
           assume (p_span && p_span_copy && p_queue && p_queue_head && p_new_span);
@@ -399,7 +418,7 @@ module rgl_replay_formal #(
 
     if (STEP == G_SIDE) begin : g_side
       always @(*) if (check) i_side : assert (p_side);
-    end else if (STEP > G_SIDE) begin : g_side_assumed
+    end else if (STEP > G_SIDE && STEP <= G_COVER) begin : g_side_assumed
       always @(*) if (check) assume (p_side);
     end
 
@@ -411,7 +430,7 @@ module rgl_replay_formal #(
           a_one_place : assert (p_one_place);
         end
       end
-    end else if (STEP > G_STORE) begin : g_store_assumed
+    end else if (STEP > G_STORE && STEP <= G_COVER) begin : g_store_assumed
       always @(*) if (check) assume (p_row_freed_by_ack && p_stored_until_acked && p_one_place);
     end
 
@@ -423,7 +442,7 @@ module rgl_replay_formal #(
           a_resend_out_unacked : assert (p_resend_out_unacked);
         end
       end
-    end else if (STEP > G_RESEND) begin : g_resend_assumed
+    end else if (STEP > G_RESEND && STEP <= G_COVER) begin : g_resend_assumed
       always @(*) if (check) assume (p_resend_unacked && p_resend_t2 && p_resend_out_unacked);
     end
 
@@ -434,8 +453,12 @@ module rgl_replay_formal #(
           a_nak_resent : assert (p_nak_resent);
         end
       end
-    end else if (STEP > G_NAK) begin : g_nak_assumed
+    end else if (STEP > G_NAK && STEP <= G_COVER) begin : g_nak_assumed
       always @(*) if (check) assume (p_nak_queued && p_nak_resent);
+    end
+
+    if (STEP == G_TIMER) begin : g_timer
+      always @(*) if (rst_n) a_timer_expiry : assert (p_timer_expiry);
     end
   endgenerate
 
@@ -443,7 +466,7 @@ module rgl_replay_formal #(
   // The assumptions of the proofs still let the unit reach the cases that the
   // properties are about.
   generate
-    if (STEP > G_NAK) begin : g_reach
+    if (STEP == G_COVER) begin : g_reach
       reg nak_waited_reg;
 
       always @(posedge clk) begin
