@@ -153,20 +153,22 @@ yet, and known means that it runs and fails for a listed known issue.
        acknowledgement is held (rewritten on the way) so that the last
        progress starts the timer in its R4, P, and a write from 0 to a value
        of several hundred cycles or more is placed to take effect in P - 2
-       to P + 12. Then 240 writes of 0 or such values at random cycles while
-       both ends send with their acknowledgements, A from saturating to
-       sparse. A tracker follows the timer's starts from the ports and the
-       register's value from A's APB port: an expiry (seen on ``irq``) is
-       wrong before start plus the least non-zero value held since the
-       start, or with 0 held throughout. As every non-zero value is above
-       the longest run between starts, no resend on ``phy_tx_data``, no
-       ``phy_retrain`` pulse and no change of ``TIMER_EXPIRIES``,
-       ``GBN_RESENDS``, ``SEL_RESENDS``, ``RETRAINS``, ``LINK_DOWNS`` or
-       ``INT_STATUS`` bits 1 to 4 may follow. Floors: 10 placed writes from
-       0 landing with flits unacknowledged 2 to 16 cycles after a progress
-       start, one 1 cycle after and one in the start cycle; 20 random writes
-       from 0 with a count of 2 or more, 20 to 0 and 10 between non-zero
-       values
+       to P + 12. Six more writes from 0 take effect a few cycles after the
+       first share cycle of a lone new flit that starts the timer. Then 280
+       writes of 0 or such values at random cycles while both ends send
+       with their acknowledgements, A from saturating to sparse. A tracker
+       follows the timer's starts from the ports and the register's value
+       from A's APB port: an expiry (seen on ``irq``) is wrong before start
+       plus the least non-zero value held since the start, or with 0 held
+       throughout. As every non-zero value is above the longest run between
+       starts, no resend on ``phy_tx_data``, no ``phy_retrain`` pulse and no
+       change of ``TIMER_EXPIRIES``, ``GBN_RESENDS``, ``SEL_RESENDS``,
+       ``RETRAINS``, ``LINK_DOWNS`` or ``INT_STATUS`` bits 1 to 4 may
+       follow. Floors: 10 placed writes from 0 landing with flits
+       unacknowledged 2 to 16 cycles after a progress start, one 1 cycle
+       after and one in the start cycle, 4 of the 6 after a new flit with a
+       count of 2 or more, and 20 random writes from 0 with a count of 2 or
+       more, 20 to 0 and 10 between non-zero values
      - known
    * - gbn_nak_later
      - with B's acknowledgement held and the timer off, a go-back-N nak from

@@ -24,7 +24,10 @@ localparam int TW_COUNTERS[5] = '{
     `RGL_CNT_LINK_DOWNS
 };
 
-localparam int TW_GAPS[4] = '{0, 30, 80, 97};  // A's idle beats in phase 2, percent
+// first offset after a new flit's first share cycle, as the flit is framed
+// from its last beat on phy_tx
+localparam int TW_NEW_OFFSET = TB_SHARE_LAG + 16 / TB_LANES + 4;
+localparam int TW_GAPS[4] = '{0, 40, 85, 99};  // A's idle beats in phase 2, percent
 
 typedef struct {
   longint cyc;  // first cycle that holds the new value
@@ -343,19 +346,22 @@ endtask
 
 // ITEM: REPLAY_TIMER WRITTEN FROM 0 WHILE THE TIMER COUNTS
 // REPLAY_LIMIT 1 and REPLAY_TIMER 0 while A sends without pause and B sends
-// at random. In each round B's acknowledgement is held (rewritten on the
-// way, CRC and parity recomputed), so the last acknowledgement that makes
-// progress starts A's timer in its R4, P, and no other start follows while
-// flits stay unacknowledged. REPLAY_TIMER is then written to a value far
-// above the time between acknowledgements, to be held from P + k, k = -2 to
-// 12; the acknowledgement is released 40 cycles later and the register
-// written back to 0. A second phase writes random values, 0 or at least
-// TW_FLOOR, at random cycles while both ends send at random with their
-// acknowledgements. No expiry may come before the rule allows, and with
-// every non-zero value above the longest run of the timer between starts,
-// no expiry, resend or retraining may come at all.
+// at random. In each round of the first phase B's acknowledgement is held
+// (rewritten on the way, CRC and parity recomputed), so the last
+// acknowledgement that makes progress starts A's timer in its R4, P, and no
+// other start follows while flits stay unacknowledged. REPLAY_TIMER is then
+// written to a value far above the time between acknowledgements, to be
+// held from P + k, k = -2 to 12; the acknowledgement is released 40 cycles
+// later and the register written back to 0. Six more rounds start the timer
+// by a lone new flit after every flit is acknowledged and place the write a
+// few cycles after that flit's first share cycle. A second phase writes
+// random values, 0 or at least the floor value, at random cycles while both
+// ends send at random with their acknowledgements. No expiry may come
+// before the rule allows, and with every non-zero value above the longest
+// run of the timer between starts, no expiry, resend or retraining may come
+// at all.
 task test_replay_timer_write();
-  int floor_value, round_value, lo_count, hi_count, at_load, wanted, v, base;
+  int floor_value, round_value, lo_count, at_load, wanted, after_new, v, base;
   int zero_to_value, zero_after_new, value_to_zero, value_to_value, zero_free;
   longint p, t, n;
   rgl_apb_req w;
@@ -436,7 +442,6 @@ task test_replay_timer_write();
     end
     if (tw_pulses != 0 || tw_inits != 0) wait_link(20000, "a retraining");
   end
-  tw_expect_counts("the placed writes");
   rgl_report::info($sformatf(
                    "placed writes from 0 while flits were unacknowledged: %0d with a count of 2 to 16 after a progress start, %0d with a count of 1, %0d in the start cycle",
                    wanted,
@@ -451,14 +456,73 @@ task test_replay_timer_write();
                       at_load
                       ));
 
+  // PHASE 1B, WRITE PLACED AFTER A START BY A NEW FLIT
+  // Every flit of A acknowledged, then one short packet. Its slot starts the
+  // timer in its first share cycle t1, which is seen once the flit is on
+  // phy_tx, and the write is placed to take effect in t1 + k.
+  after_new = 0;
+  for (int k = 0; k < 6; k++) begin
+    int seen_next;
+    src[0].len_min = 4;
+    src[0].len_max = 4;
+    src[0].max_packets = src[0].generated;
+    rr_wait_acked(3000);
+    seen_next = rr_obs_next;
+    round_value = floor_value + $urandom_range(0, 3000);
+    src[0].max_packets = src[0].generated + 1;
+    t = now + 1000;
+    while (rr_obs_next == seen_next) begin
+      if (now > t) finish("A sent no new flit within 1000 cycles of its packet");
+      wait_cycles(1);
+    end
+    p = rr_last_pay_t1;
+    t = p + TW_NEW_OFFSET + k;
+    if (rr_last_pay_kind != RR_NEW || now >= t - 3)
+      finish($sformatf("test sequencing: new flit in slot %0d, write for cycle %0d", p, t));
+    rr_until(t - 3);
+    w = apb[0].push(1, `RGL_REG_REPLAY_TIMER, round_value);
+    apb_wait(w);
+    wait_cycles(150);
+    write_reg(0, `RGL_REG_REPLAY_TIMER, 0);
+    tw_processed(now);
+    tw_clear_irq();
+    foreach (tw_changes[j])
+    if (tw_changes[j].cyc == w.done_cycle + 1) begin
+      tw_change_t ch;
+      ch = tw_changes[j];
+      rgl_report::info($sformatf(
+                       "after a new flit, offset %0d: REPLAY_TIMER %0d to %0d from cycle %0d; new flit in slot %0d; timer %s; flits %s",
+                       TW_NEW_OFFSET + k,
+                       ch.old_value,
+                       ch.new_value,
+                       ch.cyc,
+                       p,
+                       ch.start >= 0 ? $sformatf("started in %0d by %s, count %0d", ch.start,
+                                                 tw_why_text(ch.why), ch.cyc - ch.start) : "stopped",
+                       ch.unacked ? "unacknowledged" : "all acknowledged"
+                       ));
+      if (ch.old_value == 0 && ch.new_value != 0 && ch.unacked && ch.why == TW_START_NEW &&
+          ch.cyc - ch.start >= 2)
+        after_new++;
+    end
+    if (tw_pulses != 0 || tw_inits != 0) wait_link(20000, "a retraining");
+  end
+  if (after_new < 4)
+    rgl_report::error($sformatf(
+                      "case not reached: %0d of 6 writes from 0 placed after a new flit landed with that flit unacknowledged and a count of 2 or more (4 needed)",
+                      after_new
+                      ));
+  tw_expect_counts("the placed writes");
+  src[0].max_packets = -1;
+
   // PHASE 2, RANDOM WRITES UNDER TRAFFIC
   tw_clear_counts();
   base = tw_changes.size();
-  for (int r = 0; r < 240; r++) begin
+  for (int r = 0; r < 280; r++) begin
     // from saturating to sparse, where every flit is acknowledged before
     // the next one starts the timer
-    if (r % 60 == 0) begin
-      src[0].gap_pct = TW_GAPS[r/60];
+    if (r % 70 == 0) begin
+      src[0].gap_pct = TW_GAPS[r/70];
       src[0].len_min = 1;
       src[0].len_max = 48;
     end
