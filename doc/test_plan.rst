@@ -154,7 +154,7 @@ yet, and known means that it runs and fails for a listed known issue.
        progress starts the timer in its R4, P, and a write from 0 to a value
        of several hundred cycles or more is placed to take effect in P - 2
        to P + 12. Six more writes from 0 take effect a few cycles after the
-       first share cycle of a lone new flit that starts the timer. Then 280
+       first share cycle of a lone new flit that starts the timer. Then 320
        writes of 0 or such values at random cycles while both ends send
        with their acknowledgements, A from saturating to sparse. A tracker
        follows the timer's starts from the ports and the register's value
@@ -168,7 +168,8 @@ yet, and known means that it runs and fails for a listed known issue.
        unacknowledged 2 to 16 cycles after a progress start, one 1 cycle
        after and one in the start cycle, 4 of the 6 after a new flit with a
        count of 2 or more, and 20 random writes from 0 with a count of 2 or
-       more, 20 to 0 and 10 between non-zero values
+       more (2 of them after a start by a new flit), 20 to 0 and 10 between
+       non-zero values
      - known
    * - gbn_nak_later
      - with B's acknowledgement held and the timer off, a go-back-N nak from

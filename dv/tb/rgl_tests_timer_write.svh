@@ -27,7 +27,7 @@ localparam int TW_COUNTERS[5] = '{
 // first offset after a new flit's first share cycle, as the flit is framed
 // from its last beat on phy_tx
 localparam int TW_NEW_OFFSET = TB_SHARE_LAG + 16 / TB_LANES + 4;
-localparam int TW_GAPS[4] = '{0, 40, 85, 99};  // A's idle beats in phase 2, percent
+localparam int TW_GAPS[4] = '{0, 60, 85, 99};  // A's idle beats in phase 2, percent
 
 typedef struct {
   longint cyc;  // first cycle that holds the new value
@@ -517,21 +517,21 @@ task test_replay_timer_write();
 
   // PHASE 2, RANDOM WRITES UNDER TRAFFIC
   tw_clear_counts();
+  v = 0;
   base = tw_changes.size();
-  for (int r = 0; r < 280; r++) begin
+  for (int r = 0; r < 320; r++) begin
     // from saturating to sparse, where every flit is acknowledged before
     // the next one starts the timer
-    if (r % 70 == 0) begin
-      src[0].gap_pct = TW_GAPS[r/70];
+    if (r % 80 == 0) begin
+      src[0].gap_pct = TW_GAPS[r/80];
       src[0].len_min = 1;
       src[0].len_max = 48;
     end
     wait_cycles($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 24));
-    case ($urandom_range(0, 19))
-      0, 1, 2, 3, 4, 5, 6, 7, 8: v = 0;
-      9, 10, 11, 12, 13: v = floor_value + $urandom_range(0, 300);
-      default: v = $urandom_range(floor_value, 65535);
-    endcase
+    // mostly a change between 0 and non-zero, some between non-zero values
+    if ($urandom_range(0, 9) < (v == 0 ? 2 : 6)) v = 0;
+    else if ($urandom_range(0, 1)) v = floor_value + $urandom_range(0, 300);
+    else v = $urandom_range(floor_value, 65535);
     write_reg(0, `RGL_REG_REPLAY_TIMER, v);
     tw_clear_irq();
   end
@@ -566,10 +566,11 @@ task test_replay_timer_write();
                    tw_max_count_at,
                    floor_value
                    ));
-  if (zero_to_value < 20 || value_to_zero < 20 || value_to_value < 10)
+  if (zero_to_value < 20 || zero_after_new < 2 || value_to_zero < 20 || value_to_value < 10)
     rgl_report::error($sformatf(
-                      "case not reached: %0d random writes from 0 landed with flits unacknowledged and a count of 2 or more (20 needed), %0d to 0 (20 needed), %0d between non-zero values (10 needed)",
+                      "case not reached: %0d random writes from 0 landed with flits unacknowledged and a count of 2 or more (20 needed), %0d of them after a start by a new flit (2 needed), %0d to 0 (20 needed), %0d between non-zero values (10 needed)",
                       zero_to_value,
+                      zero_after_new,
                       value_to_zero,
                       value_to_value
                       ));
