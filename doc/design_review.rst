@@ -967,7 +967,8 @@ as the RTL does them.
      - minor
      - The count stops at 0xFFFF. A write after such a run expires the
        timer in the cycle after the register first holds the new value.
-     - none yet, as no test keeps the timer off for 65,536 cycles
+     - ``formal-replay_timer`` (the rule, proved by induction over every
+       count); no simulation keeps the timer off for 65,536 cycles
    * - T3
      - Small build at x1, ``REPLAY_TIMER`` 16: a slot that sends a new flit
        while none is unacknowledged has its first share cycle in 2000, its
@@ -975,9 +976,9 @@ as the RTL does them.
        instead of 2016, so ``phy_retrain`` (``REPLAY_LIMIT`` 1) and
        ``TIMER_EXPIRIES`` follow a cycle late.
      - minor
-     - No change with this fix. The flit is known to be new only at its row
-       write (N6), and the Registers table lists only 1 to 15 as not
-       supported. Listed under known issues.
+     - No change in the RTL. The flit is known to be new only at its row
+       write (N6), and the Registers table now lists 1 to 16 as not
+       supported.
      - none
    * - T4
      - The timer runs, and its expiries count toward ``REPLAY_LIMIT``, while
