@@ -27,6 +27,7 @@ module tb;
   logic rst_n;
   logic [8:0] hold_room;
   logic [7:0] replay_limit;
+  logic [15:0] replay_timer;
   logic [`RGL_LINK_W-1:0] link_state;
   logic link_reset;
   logic phy_ready;
@@ -99,7 +100,7 @@ module tb;
       .link_state     (link_state),
       .link_reset     (link_reset),
       .phy_ready      (phy_ready),
-      .replay_timer   (16'd160),
+      .replay_timer   (replay_timer),
       .replay_limit   (replay_limit),
       .tx_run         (1'b1),
       .tx_slot_start  (share == 4'd0),
@@ -359,12 +360,23 @@ module tb;
   endfunction
 
   // REVERSE PATH INTO THE SENDER, R4 TIMING
+  // In the directed cases the sender hears only the link payloads that the
+  // cases drive, and the receiver's own are dropped.
   flit_c rev_now;
+  bit directed;
+  logic directed_valid;
+  logic [`RGL_LP_W-1:0] directed_lp;
 
   always_comb begin
-    a_lp_valid = rev_now != null;
-    a_good = a_lp_valid ? rev_now.good : 1'b0;
-    a_lp = a_lp_valid ? rev_now.lp : '0;
+    if (directed) begin
+      a_lp_valid = directed_valid;
+      a_good = directed_valid;
+      a_lp = directed_valid ? directed_lp : '0;
+    end else begin
+      a_lp_valid = rev_now != null;
+      a_good = a_lp_valid ? rev_now.good : 1'b0;
+      a_lp = a_lp_valid ? rev_now.lp : '0;
+    end
   end
 
   assign b_msg_taken = b_msg_valid;
@@ -527,6 +539,330 @@ module tb;
   int seed_loss;
   int failures = 0;
 
+  // DIRECTED GO-BACK-N CASES
+  // Each case writes five flits that the receiver takes while the sender hears
+  // no acknowledgement, then drives naks and acknowledgements in chosen cycles.
+  // A model of the interface specification's resend rules gives every resend
+  // that must follow, with its kind and the first share cycle (T1) of its slot.
+  // A nak or acknowledgement driven in a cycle counts for slots decided after
+  // that cycle, so the model takes each T1 decision before the cycle's link payload.
+  typedef struct {
+    logic [`RGL_SEQ_W-1:0] seq;
+    bit selective;
+    longint unsigned t1;
+  } resend_t;
+
+  longint unsigned cycle_no;  // current cycle, counted from reset
+  logic [`RGL_SEQ_W-1:0] new_next;  // number after the last new flit seen at T3
+  logic [`RGL_SEQ_W-1:0] sender_ack;  // last acknowledgement the sender took
+  bit model_on;
+  resend_t seen[$];
+  resend_t expected[$];
+  int unsigned seen_ignored;
+  int unsigned seen_expiries;
+
+  // model state
+  logic [`RGL_SEQ_W-1:0] model_base;
+  logic [`RGL_SEQ_W-1:0] model_next;
+  logic [`RGL_SEQ_W-1:0] model_position;
+  bit model_gbn;
+  logic [`RGL_SEQ_W-1:0] model_queue[$];
+  int unsigned model_ignored;
+
+  function automatic bit seq_before(logic [`RGL_SEQ_W-1:0] a, logic [`RGL_SEQ_W-1:0] b);
+    logic [`RGL_SEQ_W-1:0] distance = a - b;
+    return distance[`RGL_SEQ_W-1];
+  endfunction
+
+  function automatic bit model_stored(logic [`RGL_SEQ_W-1:0] number);
+    return `RGL_SEQ_W'(number - model_base) < `RGL_SEQ_W'(model_next - model_base);
+  endfunction
+
+  // selective resend, then go-back-N, from the state before the cycle's link payload
+  function automatic void model_decide();
+    logic [`RGL_SEQ_W-1:0] head;
+    if (model_queue.size() != 0) begin
+      head = model_queue.pop_front();
+      if (model_stored(head)) begin
+        expected.push_back('{head, 1'b1, cycle_no});
+        return;
+      end
+    end
+    if (model_gbn) begin
+      if (model_stored(model_position)) begin
+        expected.push_back('{model_position, 1'b0, cycle_no});
+        model_position = model_position + 1'b1;
+      end else begin
+        model_gbn = 1'b0;
+      end
+    end
+  endfunction
+
+  // the acknowledgement first, then the nak
+  function automatic void model_link_payload(logic [`RGL_LP_W-1:0] lp);
+    logic [`RGL_SEQ_W-1:0] ack = lp[`RGL_LP_ACK];
+    logic [`RGL_MSG_W-1:0] msg = lp[`RGL_LP_MSG];
+    logic [`RGL_SEQ_W-1:0] number = msg[`RGL_NAK_SEQ];
+    if (`RGL_SEQ_W'(ack - model_base) <= `RGL_SEQ_W'(model_next - model_base)) begin
+      model_base = ack;
+      if (model_gbn && seq_before(model_position, model_base)) model_position = model_base;
+    end
+    if (msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && msg[`RGL_MSG_SUB] == `RGL_SUB_NAK) begin
+      if (!model_stored(number)) begin
+        model_ignored++;
+      end else if (msg[`RGL_NAK_GBN]) begin
+        if (!model_gbn || seq_before(number, model_position)) begin
+          model_gbn = 1'b1;
+          model_position = number;
+        end
+      end else if (model_queue.size() < 16) begin
+        model_queue.push_back(number);
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle_no <= 0;
+    else cycle_no <= cycle_no + 1;
+    if (!rst_n || link_reset) new_next <= '0;
+    else if (out_valid && share_t3 == lp_share && out_payload && !out_resend) new_next <= out_seq + 1'b1;
+    if (!rst_n || link_reset) sender_ack <= '0;
+    else if (a_lp_valid && a_good && a_lp[`RGL_LP_COUNT] != `RGL_COUNT_INIT) sender_ack <= a_lp[`RGL_LP_ACK];
+    if (model_on) begin
+      if (out_valid && share_t3 == lp_share && out_payload && out_resend)
+        seen.push_back('{out_seq, a_events[0], cycle_no - 2 - longint'(lp_share)});
+      seen_ignored += a_events[3];
+      seen_expiries += a_events[4];
+      if (share == 4'd0) model_decide();
+      if (directed_valid) model_link_payload(directed_lp);
+    end
+  end
+
+  // DIRECTED DRIVE
+  // to the next cycle, or the next T1 cycle, with no link payload in it
+  task automatic advance(input bit t1);
+    @(negedge clk);
+    directed_valid = 1'b0;
+    while (t1 && share != 4'd0) @(negedge clk);
+  endtask
+
+  // a link payload in the current cycle
+  task automatic drive(input logic [`RGL_SEQ_W-1:0] ack, input bit nak, input bit gbn,
+                       input logic [`RGL_SEQ_W-1:0] number);
+    logic [`RGL_MSG_W-1:0] msg = '0;
+    if (nak) begin
+      msg[`RGL_MSG_KIND] = `RGL_KIND_CTRL;
+      msg[`RGL_MSG_SUB] = `RGL_SUB_NAK;
+      msg[`RGL_NAK_GBN] = gbn;
+      msg[`RGL_NAK_SEQ] = number;
+    end
+    directed_lp = '0;
+    directed_lp[`RGL_LP_COUNT] = `RGL_COUNT_NOP;
+    directed_lp[`RGL_LP_ACK] = ack;
+    directed_lp[`RGL_LP_MSG] = msg;
+    directed_valid = 1'b1;
+  endtask
+
+  // until the sender holds no unacknowledged flit, then a few slots more so
+  // that a go-back-N left running finds nothing and ends
+  task automatic settle();
+    int unsigned waited = 0;
+    while (sender_ack != new_next) begin
+      @(negedge clk);
+      if (++waited == 4000) begin
+        failures++;
+        $error("directed cases: the sender still holds flits up to %0d, acknowledged to %0d", new_next,
+               sender_ack);
+        return;
+      end
+    end
+    repeat (20 * shares) @(negedge clk);
+  endtask
+
+  // exactly count new flits, traffic switched in the first T2 share of a slot
+  task automatic write_flits(input int unsigned count);
+    int unsigned left = count;
+    while (left != 0) begin
+      @(negedge clk);
+      if (share_t2 == 4'd0) begin
+        traffic = new_t2;
+        if (new_t2) left--;
+      end
+    end
+    do @(negedge clk); while (share_t2 != 4'd0);
+    traffic = 1'b0;
+  endtask
+
+  typedef enum {
+    P5_COUNTED,
+    P5_OWN_ACK,
+    P5_NEXT_ACK,
+    P2_NEXT_CYCLE,
+    P2_AT_END,
+    P7_COPY_ACK,
+    P5_WRAP
+  } gbn_case_t;
+
+  int unsigned case_floors;
+
+  // One case. n is the oldest of the five flits, t0 the T1 cycle of the nak
+  // that starts the go-back-N, so the slot of t0 + k slots resends n + k - 1.
+  task automatic gbn_case(input gbn_case_t which);
+    logic [`RGL_SEQ_W-1:0] n;
+    longint unsigned mark;
+    bit floor;
+    int unsigned waited = 0;
+
+    write_flits(5);
+    repeat (4 * shares + 4) @(negedge clk);
+    while (b_ack != new_next) begin
+      @(negedge clk);
+      if (++waited == 1000) begin
+        failures++;
+        $error("directed %s: the receiver never acknowledged up to %0d", which.name(), new_next);
+        return;
+      end
+    end
+    n = sender_ack;
+    if (`RGL_SEQ_W'(new_next - n) != 5) begin
+      failures++;
+      $error("directed %s: %0d flits unacknowledged instead of 5", which.name(), new_next - n);
+      return;
+    end
+    model_base = n;
+    model_next = new_next;
+    model_gbn = 1'b0;
+    model_queue.delete();
+    model_ignored = 0;
+    seen.delete();
+    expected.delete();
+    seen_ignored = 0;
+    seen_expiries = 0;
+    model_on = 1'b1;
+
+    advance(1);
+    if (which == P7_COPY_ACK) begin
+      // selective nak of n + 1, resent and acknowledged in its own slot's T1,
+      // then a go-back-N from n + 2
+      drive(n, 1'b1, 1'b0, n + 1);
+      advance(1);
+      mark = cycle_no;
+      drive(n + 2, 1'b0, 1'b0, '0);
+      advance(0);
+      drive(n + 2, 1'b1, 1'b1, n + 2);
+    end else begin
+      drive(n, 1'b1, 1'b1, n);
+      repeat (3) advance(1);
+      mark = cycle_no;
+      case (which)
+        P5_COUNTED: drive(n, 1'b1, 1'b1, n + 2);
+        P5_OWN_ACK: drive(n + 3, 1'b1, 1'b1, n + 2);
+        P5_NEXT_ACK: begin
+          drive(n, 1'b1, 1'b1, n + 2);
+          advance(0);
+          drive(n + 3, 1'b0, 1'b0, '0);
+        end
+        P2_NEXT_CYCLE: begin
+          advance(0);
+          mark = cycle_no;
+          drive(n, 1'b1, 1'b1, n + 2);
+        end
+        P2_AT_END: begin
+          repeat (3) advance(1);
+          mark = cycle_no;
+          drive(n, 1'b1, 1'b1, n + 4);
+        end
+        P5_WRAP: begin
+          // the step resends the all-ones number with a nak of a later flit,
+          // then a nak names the step's flit in the next cycle
+          drive(n, 1'b1, 1'b1, n + 4);
+          advance(0);
+          drive(n, 1'b1, 1'b1, n + 2);
+        end
+        default: ;
+      endcase
+    end
+    repeat (12) advance(1);
+    repeat (4) @(negedge clk);
+
+    // outcome: every resend as the model has it, in order and in its slot
+    if (seen.size() != expected.size()) begin
+      failures++;
+      $error("directed %s: %0d resends seen, %0d expected", which.name(), seen.size(),
+             expected.size());
+    end
+    for (int i = 0; i < seen.size() && i < expected.size(); i++) begin
+      if (seen[i].seq != expected[i].seq || seen[i].selective != expected[i].selective ||
+          seen[i].t1 != expected[i].t1) begin
+        failures++;
+        $error("directed %s: resend %0d is %0d (selective %b) decided in cycle %0d, expected %0d (selective %b) in cycle %0d",
+               which.name(), i, seen[i].seq, seen[i].selective, seen[i].t1, expected[i].seq,
+               expected[i].selective, expected[i].t1);
+      end
+    end
+    if (seen_ignored != model_ignored || seen_expiries != 0) begin
+      failures++;
+      $error("directed %s: %0d naks ignored (expected %0d), %0d timer expiries", which.name(),
+             seen_ignored, model_ignored, seen_expiries);
+    end
+
+    // floor: the nak or acknowledgement met the slot that the case is about
+    floor = 1'b0;
+    foreach (seen[i]) begin
+      case (which)
+        P5_COUNTED, P5_NEXT_ACK: floor |= seen[i].t1 == mark && seen[i].seq == n + 2 && model_ignored == 0;
+        P5_OWN_ACK: floor |= seen[i].t1 == mark && seen[i].seq == n + 2 && model_ignored == 1;
+        P2_NEXT_CYCLE: floor |= seen[i].t1 == mark - 1 && seen[i].seq == n + 2;
+        P2_AT_END: floor |= seen[i].t1 < mark && seen[i].seq == n + 4 && (i + 1 == seen.size() ||
+            seen[i+1].t1 > mark);
+        P7_COPY_ACK: floor |= seen[i].t1 == mark && seen[i].selective && seen[i].seq == n + 1;
+        P5_WRAP: floor |= seen[i].t1 == mark && seen[i].seq == '1 && model_ignored == 0;
+        default: ;
+      endcase
+    end
+    if (floor) begin
+      case_floors++;
+    end else begin
+      failures++;
+      $error("directed %s did not reach its case", which.name());
+    end
+    $display("directed %s: flits %0d to %0d, %0d resends, %0d expected, floor %0s", which.name(), n,
+             `RGL_SEQ_W'(n + 4), seen.size(), expected.size(), floor ? "met" : "missed");
+
+    // acknowledge the five
+    advance(1);
+    drive(model_next, 1'b0, 1'b0, '0);
+    advance(0);
+    model_on = 1'b0;
+    settle();
+  endtask
+
+  // The cases run after the drain. The timer is set long while nothing is
+  // unacknowledged, so no expiry restarts a case's go-back-N.
+  task automatic directed_cases();
+    settle();
+    replay_timer = 16'd4000;
+    directed = 1'b1;
+    case_floors = 0;
+    for (int c = P5_COUNTED; c <= P7_COPY_ACK; c++) gbn_case(gbn_case_t'(c));
+
+    // new flits with the receiver heard, until the next number is 1021
+    directed = 1'b0;
+    write_flits(`RGL_SEQ_W'(10'd1021 - new_next));
+    settle();
+    directed = 1'b1;
+    gbn_case(P5_WRAP);
+
+    directed = 1'b0;
+    settle();
+    replay_timer = 16'd160;
+    if (case_floors != 7) begin
+      failures++;
+      $error("%0d of 7 directed cases reached", case_floors);
+    end
+  endtask
+
+
   initial begin
     fwd = new(ROUND);
     rev = new(ROUND);
@@ -543,6 +879,9 @@ module tb;
     tx_width = `RGL_WIDTH_W'($clog2(SMALL ? shares / 4 : shares));
     hold_room = 9'd8;
     replay_limit = 8'd4;
+    replay_timer = 16'd160;
+    directed = 1'b0;
+    directed_valid = 1'b0;
     rst_n = 1'b0;
     link_reset = 1'b0;
     link_state = `RGL_LINK_ACTIVE;
@@ -611,6 +950,9 @@ module tb;
       @(posedge clk);
       if (board.outstanding() == 0) break;
     end
+
+    // directed go-back-N cases, the receiver's messages unheard
+    directed_cases();
 
     failures += board.errors + beat_errors;
     if (board.outstanding() != 0) begin
