@@ -57,7 +57,7 @@ endif
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-KNOWN_FAIL ?= mutant-33
+KNOWN_FAIL ?=
 export KNOWN_FAIL
 
 # MUTANTS

@@ -829,7 +829,11 @@ We counted, in a copy of the RTL, which of the reviewer's cases the replay
 tests reach (``replay_held_random``, ``replay_held_gbn_*``,
 ``gbn_nak_later``, ``double_loss_gbn``, ``wrap_in_gbn``,
 ``replay_timer_counters``, ``soak_1e2``). The column below names a test only
-where the count was above zero.
+where the count was above zero, or where a directed case of
+``unit-seq_replay`` reaches the case. Each directed case drives the sender's
+naks and acknowledgements in chosen cycles, checks every resend that follows,
+in order and in its slot, against a model of the resend rules, and fails
+unless the resend seen in the slot it aims at shows that it got there.
 
 .. list-table::
    :header-rows: 1
@@ -857,7 +861,9 @@ where the count was above zero.
      - None needed. The nak is compared with the position, which is one past
        the pointer while the resent bit is set, so it restarts at 120. The
        notes now define the position.
-     - none yet, no test brings this nak
+     - ``unit-seq_replay`` (``P2_NEXT_CYCLE``, nak in the cycle after the
+       resend's first share cycle; ``P2_AT_END``, nak in the slot that ends
+       the go-back-N; ``P5_WRAP``, at flit 1023)
    * - P3
      - A side copy in the cycle of a restart or ack pass that took the
        row's registered flag would keep a stale clear flag, and a copy
@@ -882,7 +888,9 @@ where the count was above zero.
      - None needed. Only a nak that counts sets the pending clear, which
        applies in the next cycle only. The checker's formula uses the resent
        bit after that clear. Now stated.
-     - none yet, no test names the step's flit in its own cycle
+     - ``unit-seq_replay`` (``P5_COUNTED``; ``P5_OWN_ACK``, where the nak's
+       own ack covers the flit; ``P5_NEXT_ACK``, the flit's ack in the next
+       cycle; ``P5_WRAP``, a step of flit 1023 with a nak of a later flit)
    * - P6
      - If a selective resend cleared a flag, the go-back-N would skip that
        flit.
@@ -895,7 +903,9 @@ where the count was above zero.
      - minor
      - None needed. The copy becomes valid only if no ack or held range of
        its cycle frees the flit. Now stated.
-     - none yet, no test frees a flit in its copy cycle
+     - ``unit-seq_replay`` (``P7_COPY_ACK``, the selective resend decided
+       in the cycle of the ack that frees its flit, then a go-back-N from
+       the next flit)
    * - P8
      - The pointer's top bit still selects between the halves, and the nak
        is compared with every row for the flags.

@@ -232,7 +232,12 @@ yet, and known means that it runs and fails for a listed known issue.
        latency and rate, both builds
      - passes
    * - unit-seq_replay
-     - replay and sequencer back to back over lossy channels
+     - replay and sequencer back to back over lossy channels. Then seven
+       directed go-back-N cases (design review P2, P5 and P7), in which the
+       sender hears only naks and acknowledgements that the testbench drives
+       in chosen cycles. Every resend, its kind and its slot are checked
+       against a model of the resend rules, as are the naks ignored, and
+       each case has a floor on the resend seen in the slot it aims at
      - passes
    * - unit-ctrl
      - two ends of flow control, width control, lane striper and registers:
