@@ -86,7 +86,10 @@ read_sdc $sdc
 # to layout. Otherwise report_checks and worst_slack time those nets unbuffered
 # and read up to 400 ps worse than the layout estimate (FLOW-040).
 set_layout_estimate -figures {pin_trees 4 hand_over 0}
-synthesize -stages $out_dir/stages
+# Four builds from seeds 0 to 3, of which the one that rates best by the
+# estimate stands (FLOW-047). A change of any unit's text draws every unit's
+# cells anew, and one build moved units with unchanged RTL by up to 340 ps.
+synthesize -tries 4 -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 
 # REPORTS
