@@ -912,9 +912,9 @@ unless the resend seen in the slot it aims at shows that it got there.
      - minor
      - Agreed. Both are off the decision and timed in whole-design synthesis.
      - synthesis step of ``make synth`` at 2285.714 ps, with the flag
-       update formed ahead of a late select: replay unit -98.4 ps (small)
-       and -33.0 ps (large), packer +67.3 ps and +83.5 ps (README,
-       Synthesis by unit)
+       update formed ahead of a late select, one build on tree ab01bda:
+       replay unit -98.4 ps (small) and -33.0 ps (large), packer +67.3 ps
+       and +83.5 ps (README, Synthesis by unit)
 
 
 Review of the replay timer's REPLAY_TIMER tests
@@ -967,7 +967,10 @@ as the RTL does them.
        flags and not touched by the change, moved between -98 and -223 ps
        across the review's runs.
      - ``replay_timer_write`` (both builds), the replay checker's
-       ``a_timer_expiry``; ``make synth`` not run on this change
+       ``a_timer_expiry``; ``make synth`` on the change as built (best of
+       four builds): replay unit -26.3 ps (small) and -93.0 ps (large),
+       worst of the design -30.9 ps and -234.2 ps (README, Synthesis by
+       unit)
    * - T2
      - With ``REPLAY_TIMER`` 0 the count wraps at 65,536. Started in 1000
        and written to 200 when the wrapped count is 10, the timer expires
