@@ -69,11 +69,6 @@ function string wr_ilist(const ref int q[$]);
   return q.size() ? l : " none";
 endfunction
 
-function longint wr_rise_after(int i, longint t);
-  foreach (wr_irq_rise[i][k]) if (wr_irq_rise[i][k] > t) return wr_irq_rise[i][k];
-  return -1;
-endfunction
-
 function longint wr_first_after(const ref longint q[$], input longint t);
   foreach (q[k]) if (q[k] > t) return q[k];
   return -1;
@@ -167,7 +162,7 @@ task wr_abandon(int i, int a1, int a2);
   while (now < t + 20) wait_cycles(1);
   wr_write(i, `RGL_REG_L0P_ABANDON_LIMIT, a2, eff);
   while (now < t + (a1 > a2 ? a1 : a2) + 60) wait_cycles(1);
-  rise = wr_rise_after(i, t);
+  rise = wr_first_after(wr_irq_rise[i], t);
   rgl_report::info($sformatf("%s: request sent in %0d, new value held from %0d, L0P_FAIL on irq in %0d",
                              what, t, eff, rise));
   if (wr_reached(eff > t + 1 && eff < t + (a1 < a2 ? a1 : a2), what, $sformatf(
@@ -682,7 +677,7 @@ task wr_init(int i, int t1, int t2);
   write_reg(i, `RGL_REG_INT_STATUS, 32'h1 << `RGL_INT_LINK_UP);
   wr_write(i, `RGL_REG_INIT_TIMEOUT, t2, eff);
   while (now < start + 4 * dly + 100) wait_cycles(1);
-  down = wr_rise_after(i, up);
+  down = wr_first_after(wr_irq_rise[i], up);
   first_ni = wr_first_after(wr_noninit_r0[i], start - 4);
   if (wr_reached(eff > start + 1 && eff < start + t1 && (first_ni < 0 || first_ni + 4 > start + t1),
                  what, $sformatf(
