@@ -70,12 +70,15 @@ MUTANT_JOBS ?= $(shell nproc)
 # Both builds are past 40,000 cells, so each is laid out unit by unit, every
 # unit being a module that synthesis keeps. The receive unpacker is laid out
 # as its parse, ring and format parts. PNR_UNITS picks units of every build in
-# PNR_BUILDS; by default each build takes its own list, smallest first.
+# PNR_BUILDS; by default each build takes its own list, longest layout first.
+# make pnr runs PNR_JOBS units side by side, each on PNR_CORES cores, and
+# reports them in list order.
 PNR_BUILDS ?= $(BUILDS)
-PNR_UNITS_16 ?= rgl_width_ctrl rgl_flow_control rgl_regs rgl_lane_stripe rgl_rx_sequencer \
-  rgl_replay rgl_tx_protect rgl_rx_fec rgl_tx_packer rgl_rx_ring rgl_rx_format rgl_rx_parse
-PNR_UNITS_4 ?= rgl_regs rgl_flow_control rgl_width_ctrl rgl_lane_stripe rgl_tx_packer \
-  rgl_tx_protect rgl_replay rgl_rx_sequencer rgl_rx_fec rgl_rx_format rgl_rx_ring rgl_rx_beat_parse
+PNR_UNITS_16 ?= rgl_rx_parse rgl_rx_ring rgl_rx_format rgl_tx_packer rgl_rx_fec rgl_tx_protect \
+  rgl_lane_stripe rgl_rx_sequencer rgl_regs rgl_replay rgl_width_ctrl rgl_flow_control
+PNR_UNITS_4 ?= rgl_rx_ring rgl_rx_fec rgl_rx_beat_parse rgl_tx_protect rgl_lane_stripe rgl_regs \
+  rgl_rx_sequencer rgl_tx_packer rgl_rx_format rgl_replay rgl_flow_control rgl_width_ctrl
+PNR_JOBS ?= $(shell n=$$(nproc); echo $$(( n / 3 > 0 ? n / 3 : 1 )))
 
 # LINT
 # Waivers of slang warnings, each with its reason.
@@ -97,7 +100,7 @@ help:
 	@echo "make model     the protocol models (not in CI)"
 	@echo "make netlist-sim  clean traffic on the netlists of make synth (not in CI)"
 	@echo "make synth     synthesis of each build ($(BUILDS)), reports in build/synth/lanesN, and its equivalence"
-	@echo "make pnr       synthesis, then layout, layout checks and routed equivalence of each unit (not in CI)"
+	@echo "make pnr       synthesis, then layout, layout checks and routed equivalence of each unit, PNR_JOBS at a time (not in CI)"
 	@echo "make pnr-layout  the same without the routed equivalence, which make pnr-equiv runs on the layouts"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
 	@echo "make mutant-proofs  equivalence proofs of the mutants that survive their tests"
@@ -169,8 +172,44 @@ NETLIST_TEST ?= clean_traffic
 netlist-sim:
 	@st=0; $(foreach b,$(BUILDS),$(call check,netlist-$(b),$(call netlist_test,$(NETLIST_TEST),$(b)))) exit $$st
 
+# Each unit's layout, layout checks and routed equivalence run as one job
+# (pnr-unit-LANES-MODULE), after the synthesis of every build, and pnr-cover
+# fails when a module that synthesis kept is in no unit laid out.
+PNR_JOB_LIST = $(foreach b,$(PNR_BUILDS),$(addprefix pnr-unit-$(b)-,$(call pnr_units,$(b))))
 pnr:
-	@st=0; $(pnr_checks) exit $$st
+	@st=0; $(foreach b,$(PNR_BUILDS),$(call pnr_synth_check,$(b)) \
+	  $(if $(PNR_UNITS),,$(call check,pnr-cover-$(b),$(call pnr_cover_cmd,$(b))))) \
+	mkdir -p $(LOG_DIR); rm -f $(PNR_JOB_LIST:%=$(LOG_DIR)/%.out); \
+	printf '%s\n' $(PNR_JOB_LIST) | xargs -P $(PNR_JOBS) -I{} \
+	  sh -c '$(MAKE) --no-print-directory {} >$(LOG_DIR)/{}.out 2>&1'; \
+	for c in $(PNR_JOB_LIST); do \
+	  if [ -s $(LOG_DIR)/$$c.out ]; then cat $(LOG_DIR)/$$c.out; else echo "FAIL $$c"; echo "  no result"; st=1; fi; \
+	  grep -q '^FAIL ' $(LOG_DIR)/$$c.out 2>/dev/null && st=1; \
+	done; \
+	exit $$st
+
+pnr_unit_lanes = $(word 1,$(subst -, ,$(1)))
+pnr_unit_module = $(patsubst $(call pnr_unit_lanes,$(1))-%,%,$(1))
+pnr-unit-%:
+	@st=0; $(call pnr_layout_check,$(call pnr_unit_lanes,$*),$(call pnr_unit_module,$*)) \
+	  $(call pnr_equiv_check,$(call pnr_unit_lanes,$*),$(call pnr_unit_module,$*)) exit $$st
+
+# $(call pnr_cover_cmd,LANES): walks the kept modules of the netlist from the
+# top; each must be a unit of the build's list or hold kept modules that are.
+# The cells of the modules above the units (connecting buffers) are counted.
+pnr_cover = FNR == NR { if ($$1 == "module") { n = $$2; sub(/\(.*/, "", n); known[n] = 1 } next } \
+  $$1 == "module" { m = $$2; sub(/\(.*/, "", m); next } \
+  ($$1 in known) && $$1 != m { child[m] = child[m] " " $$1; next } \
+  $$1 ~ /_ASAP7_75t_R$$/ { cells[m]++ } \
+  END { for (k = split(units, u, " "); k > 0; k--) unit[u[k]] = 1; open[1] = top; n = 1; bad = 0; \
+    while (n > 0) { x = open[n--]; if (x in unit) { laid[x] = 1; continue } \
+      glue += cells[x]; split("", c); k = split(child[x], c, " "); \
+      if (k == 0) { print "FAIL not laid out: " x; bad = 1 } \
+      for (; k > 0; k--) open[++n] = c[k] } \
+    for (x in unit) if (!(x in laid)) { print "FAIL not a kept module of this build: " x; bad = 1 } \
+    if (!bad) print "PASS every kept module lies in a unit laid out; " glue + 0 " cells above the units"; exit bad }
+pnr_cover_cmd = cd $(ROOT) && net=$(call synth_dir,$(1))/rgl_link.v && [ -s $$net ] && \
+  awk -v top=$(TOP) -v units="$(PNR_UNITS_$(1))" '$(pnr_cover)' $$net $$net
 
 pnr-layout:
 	@st=0; $(pnr_layout_checks) exit $$st
