@@ -157,19 +157,18 @@ pnr_equiv_cmd = cd $(ROOT) && d=$(call pnr_equiv_dir,$(1),$(2)) && rm -rf $$d &&
   EQUIV_JOBS=$(2) tools/equiv.sh $(1) $$d/net $$d/jobs $(EQUIV_THREADS) \
     $(CELL_LIBS) -- $(MACRO_LIBS) -- $(MACRO_PORTS) -- $(RTL_SOURCES)
 
-# $(pnr_checks): for each of PNR_BUILDS, synthesis (unless PNR_SYNTH=0 takes
-# the netlist already in its folder), then each unit of PNR_UNITS, or of
-# PNR_UNITS_LANES, laid out, read and proved, for the target pnr
+# pnr_synth_check for each of PNR_BUILDS: synthesis, unless PNR_SYNTH=0 takes
+# the netlist already in its folder; pnr_layout_check and pnr_equiv_check for
+# each unit of PNR_UNITS, or of PNR_UNITS_LANES
 PNR_SYNTH ?= 1
 pnr_units = $(or $(PNR_UNITS),$(PNR_UNITS_$(1)))
 pnr_synth_check = $(if $(filter 1,$(PNR_SYNTH)),$(call check,synth-$(1),$(call synth_cmd,$(1))))
 pnr_layout_check = $(call check,pnr-$(1)-$(2),$(call pnr_cmd,$(1),$(2))) \
   $(call check,layout-$(1)-$(2),$(call pnr_report_cmd,$(1),$(2)))
 pnr_equiv_check = $(call check,routed-equiv-$(1)-$(2),$(call pnr_equiv_cmd,$(1),$(2)))
-pnr_checks = $(foreach b,$(PNR_BUILDS),$(call pnr_synth_check,$(b)) \
-  $(foreach u,$(call pnr_units,$(b)),$(call pnr_layout_check,$(b),$(u)) $(call pnr_equiv_check,$(b),$(u))))
-# The same steps split in two, for the targets pnr-layout and pnr-equiv, so
-# that a unit's proof can run beside the next unit's layout.
+
+# The same steps in two lists, for the targets pnr-layout and pnr-equiv,
+# which run them one after another.
 pnr_layout_checks = $(foreach b,$(PNR_BUILDS),$(call pnr_synth_check,$(b)) \
   $(foreach u,$(call pnr_units,$(b)),$(call pnr_layout_check,$(b),$(u))))
 pnr_equiv_checks = $(foreach b,$(PNR_BUILDS),$(foreach u,$(call pnr_units,$(b)),$(call pnr_equiv_check,$(b),$(u))))
