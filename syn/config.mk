@@ -33,13 +33,18 @@ export PLACE_DENSITY = 0.60
 # Units with wide ports have more pins than every second track of a die sized
 # by its cells holds, so pins take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-# The large build's CRC and parity trees need more routing than a die at 45%
-# holds: global routing ended with 73% of the die above capacity, up to 134%,
-# with the placer already at its densest. The die is made half as large
-# again, and the lower density spreads the cells over it.
-ifeq ($(DESIGN_NAME) $(FLOW_VARIANT),rgl_tx_protect lanes16)
+# The large build's CRC and parity trees, and its formatter's crossbar of 64
+# entries into 64 slots, need more routing than a die at 45% holds: global
+# routing of the transmit protection ended with 73% of the die above
+# capacity, up to 134%, with the placer already at its densest, and that of
+# the formatter with 93.7% of all tracks used and edges still short. The die
+# is made half as large again, and the lower density spreads the cells over
+# it.
+ifeq ($(FLOW_VARIANT),lanes16)
+ifneq ($(filter $(DESIGN_NAME),rgl_tx_protect rgl_rx_format),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.40
+endif
 endif
 
 # TIMING REPAIR
