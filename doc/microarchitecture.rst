@@ -398,6 +398,16 @@ register and leaves in the next beats. A flit of packets of 8 body words or
 more has no rest, because 59 words never need more than 64 slots without a
 round-up, so this is the path of the fixed receive latency.
 
+Hold register. The hold register keeps a fit flag for each entry and not
+the run of entries taken, and the run is formed from those flags at the start
+of the next cycle, out of the scan's path. Whether a live entry is left over
+is found beside the run: some entry does not fit, and a live entry lies at or
+after it. A prefix taken as the beat's last word leaves a pending start for
+segment 0 of the next beat. Its length, class and pool are read in the next
+cycle from the hold register, which then holds the prefix at the same index
+whether it was loaded from the source or was the source, and they are kept in
+``pend_*_reg`` after that.
+
 Ring write. A flit that does not take the bypass is written to the ring in R5
 (``wr_valid``). The write side drops the skipped words (W1), compacts the
 rest toward word 0 (W2) and places them in one of two staging lines at the
@@ -480,12 +490,16 @@ register               holds
 ``w2_keep_reg``        mask of the words in W2
 ``enable_reg``         each later part has an entry in *M* and the chunk is
                        complete
+``flag_*_reg``         copies of the amounts and ``enable_reg`` for the
+                       shifters of the slot and round-up flags
 ``w1c_*``              the ring's copy of the write in W1, with ``w1c_kept``
                        and ``L1``
 ``t1_reg``             raw entries of the W1 copy taken as an arrival, not yet
                        counted in ``rp_reg``
-``hold_*_reg``         rest of a flit, beat or chunk: words, tags, flags and
-                       a skip bit per entry (taken, padding or past the chunk)
+``hold_*_reg``         rest of a flit, beat or chunk: words, tags, flags, and
+                       per entry a void bit (padding or past the chunk), a
+                       fit bit and a start bit (a prefix without its first
+                       body word); ``hold_load_reg`` a beat could load
 ``pend_*_reg``         a prefix taken as a beat's last word, whose start
                        shows in segment 0 of the next beat
 ``m_rx_*``             the beat on ``m_rx``; ``m_open_reg`` a packet is open
@@ -526,6 +540,9 @@ flags. Each part passes a log shifter whose amount, *N* less the part's
 position, is a register, and so are the complete flag and the mask of W2's
 words (below). The later parts therefore reach the scan through the shifter
 alone, and the chunk's flags come pre-aligned from ``src_flag_reg``. The
+slot and round-up flags of each later part pass a shifter of their own, driven
+by copies of the amount and the enable (``flag_*_reg``), so that the scan
+does not wait for the select trees of the words. The
 arrival is offered whenever a flit or beat is in R5. A take happens only
 while the link is active, and then every arrival in R5 is written, so a take
 never reaches an arrival that is not written.

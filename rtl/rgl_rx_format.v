@@ -62,7 +62,9 @@ module rgl_rx_format #(
   // the two source flags drive one gate per entry and not every data bit.
   reg                   hold_valid_reg;
   reg     [NSRC*32-1:0] hold_words_reg;
-  reg     [   NSRC-1:0] hold_skip_reg;  // taken, padding or past the chunk
+  reg     [   NSRC-1:0] hold_void_reg;  // padding or past the chunk
+  reg     [   NSRC-1:0] hold_fits_reg;  // fit on its own, before the run
+  reg                   hold_load_reg;  // a beat could load
   reg     [ 2*NSRC-1:0] hold_tag_reg;
   reg     [   NSRC-1:0] hold_add_reg;
   reg     [   NSRC-1:0] hold_round_reg;
@@ -83,10 +85,27 @@ module rgl_rx_format #(
   reg     [   NSRC-1:0] scan_add;  // takes a slot
   reg     [   NSRC-1:0] scan_round;  // rounds up to a segment after the slot
 
+  // Entries taken in the last cycle, a leading run formed here from the
+  // registered fits. The hold register reads it a cycle after the scan, at
+  // the start of a cycle, to keep the run out of the scan's path.
+  reg     [   NSRC-1:0] was_taken;
+  reg     [   NSRC-1:0] hold_skip;  // taken, padding or past the chunk
+
+  always @* begin
+    was_taken = hold_fits_reg;
+    for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
+      for (i = NSRC - 1; i >= (1 << lvl); i = i - 1) begin
+        was_taken[i] = was_taken[i] && was_taken[i-(1<<lvl)];
+      end
+    end
+    was_taken = was_taken & {NSRC{hold_load_reg}};
+    hold_skip = hold_void_reg | was_taken;
+  end
+
   always @* begin
     for (i = 0; i < NSRC; i = i + 1) begin
       ring_live[i] = from_ring && src_live[i];
-      hold_live[i] = hold_valid_reg && !hold_skip_reg[i];
+      hold_live[i] = hold_valid_reg && !hold_skip[i];
       if (i < WORDS) begin
         byp_live[i] = bypass && byp_valid && !byp_skip[i%WORDS];
         ent_word[32*i+:32] = ({32{hold_live[i]}} & hold_words_reg[32*i+:32]) |
@@ -127,7 +146,8 @@ module rgl_rx_format #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [         NSRC-1:0] apos_in;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         NSRC-1:0] fit_run;
+  wire [         NSRC-1:0] fits;
+  wire                     rest;
 
   rgl_rx_slot_scan #(
       .SEGMENTS(SEGMENTS),
@@ -145,23 +165,17 @@ module rgl_rx_format #(
       .aft_seg    (aft_seg),
       .pos_in     (pos_in),
       .apos_in    (apos_in),
-      .fit_run    (fit_run)
+      .fits       (fits),
+      .rest       (rest)
   );
 
-  // TAKEN ENTRIES, always a leading run
+  // LOAD
   reg abort_pending_reg;
   // Gated so that no beat is offered in the cycle reset is first seen.
   reg valid_reg;
   assign m_rx_valid = rst_n & valid_reg;
 
   wire can_load = (!m_rx_valid || m_rx_ready) && !abort_pending_reg && link_active && !link_reset;
-  reg [NSRC-1:0] taken;
-
-  always @* begin
-    for (i = 0; i < NSRC; i = i + 1) begin
-      taken[i] = can_load && fit_run[i];
-    end
-  end
 
   // a start shows only with its first body word in the same beat
   reg [NSRC-1:0] body_follows;
@@ -172,48 +186,81 @@ module rgl_rx_format #(
     end
   end
 
-  // PENDING START, a prefix taken as the beat's last entry
-  reg       pend_reg;
-  reg [7:0] pend_length_reg;
-  reg [1:0] pend_class_reg;
-  reg [1:0] pend_pool_reg;
-  reg       last_prefix;
-  reg [7:0] last_length;
-  reg [1:0] last_class;
-  reg       last_pool;
+  // A load takes a live entry exactly when the first live entry and all
+  // before it are present, because a present first live entry always fits.
+  reg [NSRC-1:0] present_run;
+  reg            takes_live;
 
   always @* begin
-    last_prefix = 1'b0;
-    last_length = 8'd0;
-    last_class  = 2'd0;
-    last_pool   = 1'b0;
-    // a taken prefix whose first body word is not taken is the last taken word
-    for (i = 0; i < NSRC; i = i + 1) begin
-      if (taken[i] && ent_prefix[i] && !body_follows[i]) begin
-        last_prefix = 1'b1;
-        last_length = last_length | ent_word[32*i+:8];
-        last_class  = last_class | ent_word[32*i+29+:2];
-        last_pool   = last_pool | ent_word[32*i+`RGL_PFX_POOL];
+    present_run = ent_present;
+    for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
+      for (i = NSRC - 1; i >= (1 << lvl); i = i - 1) begin
+        present_run[i] = present_run[i] && present_run[i-(1<<lvl)];
       end
     end
+    takes_live = can_load && (|(present_run & ent_live));
   end
 
+  // PENDING START, a prefix taken as the beat's last entry
+  // The prefix is found a cycle late among the entries taken, and its
+  // fields are read then from the hold register, which holds the entry's
+  // word at the same index whether it loaded the source or was the source.
+  // They are kept in pend_*_reg from the next cycle on.
+  reg [NSRC-1:0] hold_start_reg;  // a prefix whose first body word does not follow
+  reg            pend_rest_reg;  // pending from before the last cycle
+  reg [     7:0] pend_length_reg;
+  reg [     1:0] pend_class_reg;
+  reg [     1:0] pend_pool_reg;
+  reg [NSRC-1:0] pend_pick;
+  reg            pend_new;
+  reg [     7:0] new_length;
+  reg [     1:0] new_class;
+  reg            new_shared;
+  reg            pend;
+  reg [     7:0] pend_length;
+  reg [     1:0] pend_class;
+  reg [     1:0] pend_pool;
+
+  always @* begin
+    pend_pick  = was_taken & hold_start_reg;
+    pend_new   = |pend_pick;
+    new_length = 8'd0;
+    new_class  = 2'd0;
+    new_shared = 1'b0;
+    for (i = 0; i < NSRC; i = i + 1) begin
+      if (pend_pick[i]) begin
+        new_length = new_length | hold_words_reg[32*i+:8];
+        new_class  = new_class | hold_words_reg[32*i+29+:2];
+        new_shared = new_shared | hold_words_reg[32*i+`RGL_PFX_POOL];
+      end
+    end
+    pend = pend_new || pend_rest_reg;
+    if (pend_new) begin
+      pend_length = new_length;
+      pend_class  = new_class;
+      pend_pool   = new_shared ? `RGL_POOL_SHARED : new_class;
+    end else begin
+      pend_length = pend_length_reg;
+      pend_class  = pend_class_reg;
+      pend_pool   = pend_pool_reg;
+    end
+  end
+
+  // a load that takes a live entry ends the start or makes a new one
   always @(posedge clk) begin
     if (!rst_n) begin
-      pend_reg <= 1'b0;
+      pend_rest_reg <= 1'b0;
     end else if (link_reset) begin
-      pend_reg <= 1'b0;
-    end else if (can_load && (|(taken & ~ent_skip))) begin
-      pend_reg <= last_prefix;
+      pend_rest_reg <= 1'b0;
+    end else begin
+      pend_rest_reg <= pend && !takes_live;
     end
   end
 
   always @(posedge clk) begin
-    if (can_load && last_prefix) begin
-      pend_length_reg <= last_length;
-      pend_class_reg  <= last_class;
-      pend_pool_reg   <= last_pool ? `RGL_POOL_SHARED : last_class;
-    end
+    pend_length_reg <= pend_length;
+    pend_class_reg  <= pend_class;
+    pend_pool_reg   <= pend_pool;
   end
 
   // RING TAKE, the whole merged source whenever the ring is the source and a beat can load
@@ -221,28 +268,32 @@ module rgl_rx_format #(
   assign wr_valid = byp_valid && !bypass && link_active && !link_reset;
 
   // HOLD UPDATE, what did not fit of the source taken
-  reg [NSRC-1:0] hold_skip_next;
-
-  always @* begin
-    for (i = 0; i < NSRC; i = i + 1) begin
-      hold_skip_next[i] = ent_skip[i] || taken[i];
-    end
-  end
-
+  // Some live entry is left exactly when rest is set, and the flags of
+  // taken entries need no clear because hold_skip masks them.
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_valid_reg <= 1'b0;
     end else if (link_reset) begin
       hold_valid_reg <= 1'b0;
     end else if (hold_valid_reg || (bypass && byp_valid) || take) begin
-      hold_valid_reg <= (hold_skip_next != {NSRC{1'b1}});
+      hold_valid_reg <= can_load ? rest : (|ent_live);
     end
   end
 
   always @(posedge clk) begin
-    hold_skip_reg  <= hold_skip_next;
-    hold_add_reg   <= scan_add & ~taken;
-    hold_round_reg <= scan_round & ~taken;
+    if (!rst_n) begin
+      hold_load_reg <= 1'b0;
+    end else begin
+      hold_load_reg <= can_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    hold_void_reg  <= ent_skip;
+    hold_fits_reg  <= fits;
+    hold_start_reg <= ent_prefix & ~body_follows;
+    hold_add_reg   <= scan_add;
+    hold_round_reg <= scan_round;
     if (!hold_valid_reg) begin
       hold_words_reg <= ent_word;
       hold_tag_reg   <= ent_tags;
@@ -302,11 +353,11 @@ module rgl_rx_format #(
         end
       end
     end
-    if (pend_reg && slot_used[0]) begin
+    if (pend && slot_used[0]) begin
       seg_start[0] = 1'b1;
-      seg_length[7:0] = pend_length_reg;
-      seg_class[1:0] = pend_class_reg;
-      seg_pool[1:0] = pend_pool_reg;
+      seg_length[7:0] = pend_length;
+      seg_class[1:0] = pend_class;
+      seg_pool[1:0] = pend_pool;
     end
     // a segment fills from word 0 without gaps, so its used slots are a run
     for (s = 0; s < SEGMENTS; s = s + 1) begin
@@ -346,10 +397,10 @@ module rgl_rx_format #(
         end
       end
     end
-    beat_any  = 1'b0;
+    // the first entry that takes a slot is at word 0 of segment 0
+    beat_any  = |scan_add;
     beat_open = pos_in[NSRC-1] && body_open[LEVELS][NSRC-1];
     for (i = 0; i < NSRC; i = i + 1) begin
-      beat_any = beat_any || (scan_add[i] && pos_in[i]);
       // the beat ends before entry i
       if (i > 0 && pos_in[(i+NSRC-1)%NSRC] && !pos_in[i] && body_open[LEVELS][(i+NSRC-1)%NSRC]) begin
         beat_open = 1'b1;

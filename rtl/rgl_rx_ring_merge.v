@@ -65,6 +65,7 @@ module rgl_rx_ring_merge #(
 );
 
   localparam EW = 37;  // word, tag, slot, round-up, live
+  localparam DW = EW - 2;  // word, tag, live
   localparam SW = $clog2(NSRC + WORDS);  // shift amount bits
   localparam LEVELS = $clog2(WORDS + 1);
 
@@ -212,17 +213,47 @@ module rgl_rx_ring_merge #(
     end
   end
 
-  wire [NSRC*EW-1:0] w2_out;
-  wire [NSRC*EW-1:0] w1_out;
-  wire [NSRC*EW-1:0] arrival_out;
+  // The slot and round-up flags start the formatter's scan, so each part's
+  // flags have a shifter of their own, driven by copies of its amount and
+  // enable, and the select trees of the words do not delay them.
+  reg [WORDS*DW-1:0] w2_data_part;
+  reg [WORDS*DW-1:0] w1_data_part;
+  reg [WORDS*DW-1:0] arrival_data_part;
+  reg [ WORDS*2-1:0] w2_flag_part;
+  reg [ WORDS*2-1:0] w1_flag_part;
+  reg [ WORDS*2-1:0] arrival_flag_part;
+
+  always @* begin
+    for (i = 0; i < WORDS; i = i + 1) begin
+      w2_data_part[DW*i+:DW] = {w2_part[EW*i+36], w2_part[EW*i+:34]};
+      w1_data_part[DW*i+:DW] = {w1c_data_reg[EW*i+36], w1c_data_reg[EW*i+:34]};
+      arrival_data_part[DW*i+:DW] = {arrival_data[EW*i+36], arrival_data[EW*i+:34]};
+      w2_flag_part[2*i+:2] = w2_part[EW*i+34+:2];
+      w1_flag_part[2*i+:2] = w1c_data_reg[EW*i+34+:2];
+      arrival_flag_part[2*i+:2] = arrival_data[EW*i+34+:2];
+    end
+  end
+
+  wire [NSRC*DW-1:0] w2_out;
+  wire [NSRC*DW-1:0] w1_out;
+  wire [NSRC*DW-1:0] arrival_out;
+  wire [ NSRC*2-1:0] w2_flag_out;
+  wire [ NSRC*2-1:0] w1_flag_out;
+  wire [ NSRC*2-1:0] arrival_flag_out;
+
+  // copies of shift_*_reg and enable_reg for the flag shifters
+  (* keep *)reg  [     SW-1:0] flag_shift_w2_reg;
+  (* keep *)reg  [     SW-1:0] flag_shift_w1_reg;
+  (* keep *)reg  [     SW-1:0] flag_shift_arrival_reg;
+  (* keep *)reg  [        2:0] flag_enable_reg;
 
   rgl_rx_ring_shift #(
       .IN (WORDS),
       .OUT(NSRC),
-      .EW (EW),
+      .EW (DW),
       .AW (SW)
   ) u_shift_w2 (
-      .in_data (w2_part),
+      .in_data (w2_data_part),
       .amount  (shift_w2[SW-1:0]),
       .enable  (enable_reg[0]),
       .out_data(w2_out)
@@ -231,10 +262,10 @@ module rgl_rx_ring_merge #(
   rgl_rx_ring_shift #(
       .IN (WORDS),
       .OUT(NSRC),
-      .EW (EW),
+      .EW (DW),
       .AW (SW)
   ) u_shift_w1 (
-      .in_data (w1c_data_reg),
+      .in_data (w1_data_part),
       .amount  (shift_w1[SW-1:0]),
       .enable  (enable_reg[1]),
       .out_data(w1_out)
@@ -243,17 +274,54 @@ module rgl_rx_ring_merge #(
   rgl_rx_ring_shift #(
       .IN (WORDS),
       .OUT(NSRC),
-      .EW (EW),
+      .EW (DW),
       .AW (SW)
   ) u_shift_a (
-      .in_data (arrival_data),
+      .in_data (arrival_data_part),
       .amount  (shift_arrival[SW-1:0]),
       .enable  (enable_reg[2] && wr_offer),
       .out_data(arrival_out)
   );
 
+  rgl_rx_ring_shift #(
+      .IN (WORDS),
+      .OUT(NSRC),
+      .EW (2),
+      .AW (SW)
+  ) u_flag_w2 (
+      .in_data (w2_flag_part),
+      .amount  (flag_shift_w2_reg),
+      .enable  (flag_enable_reg[0]),
+      .out_data(w2_flag_out)
+  );
+
+  rgl_rx_ring_shift #(
+      .IN (WORDS),
+      .OUT(NSRC),
+      .EW (2),
+      .AW (SW)
+  ) u_flag_w1 (
+      .in_data (w1_flag_part),
+      .amount  (flag_shift_w1_reg),
+      .enable  (flag_enable_reg[1]),
+      .out_data(w1_flag_out)
+  );
+
+  rgl_rx_ring_shift #(
+      .IN (WORDS),
+      .OUT(NSRC),
+      .EW (2),
+      .AW (SW)
+  ) u_flag_a (
+      .in_data (arrival_flag_part),
+      .amount  (flag_shift_arrival_reg),
+      .enable  (flag_enable_reg[2] && wr_offer),
+      .out_data(arrival_flag_out)
+  );
+
   // MERGE, the parts never overlap
-  reg [NSRC*EW-1:0] ext;
+  reg [NSRC*DW-1:0] ext;
+  reg [ NSRC*2-1:0] ext_flag;
   reg [   NSRC-1:0] ext_present;
   reg [   NSRC-1:0] merged_present;
   reg [   NSRC-1:0] merged_live;
@@ -264,14 +332,15 @@ module rgl_rx_ring_merge #(
 
   always @* begin
     ext = w2_out | w1_out | arrival_out;
+    ext_flag = w2_flag_out | w1_flag_out | arrival_flag_out;
     for (i = 0; i < NSRC; i = i + 1) begin
       ext_present[i] = complete_reg && (below_arrival[i] || (wr_offer && below_end[i]));
       merged_present[i] = chunk_present[i] || ext_present[i];
-      merged_live[i] = chunk_present[i] || ext[EW*i+36];
-      merged_words[32*i+:32] = ({32{chunk_present[i]}} & chunk_words[32*i+:32]) | ext[EW*i+:32];
-      merged_tag[2*i+:2] = ({2{chunk_present[i]}} & chunk_tag[2*i+:2]) | ext[EW*i+32+:2];
-      merged_add[i] = (chunk_present[i] && chunk_add[i]) || ext[EW*i+34];
-      merged_round[i] = (chunk_present[i] && chunk_round[i]) || ext[EW*i+35];
+      merged_live[i] = chunk_present[i] || ext[DW*i+34];
+      merged_words[32*i+:32] = ({32{chunk_present[i]}} & chunk_words[32*i+:32]) | ext[DW*i+:32];
+      merged_tag[2*i+:2] = ({2{chunk_present[i]}} & chunk_tag[2*i+:2]) | ext[DW*i+32+:2];
+      merged_add[i] = (chunk_present[i] && chunk_add[i]) || ext_flag[2*i];
+      merged_round[i] = (chunk_present[i] && chunk_round[i]) || ext_flag[2*i+1];
     end
   end
 
@@ -344,26 +413,44 @@ module rgl_rx_ring_merge #(
       shift_w1_reg <= NSRC[8:0];
       shift_arrival_reg <= NSRC[8:0];
       enable_reg <= 3'b101;
+      flag_shift_w2_reg <= NSRC[SW-1:0];
+      flag_shift_w1_reg <= NSRC[SW-1:0];
+      flag_shift_arrival_reg <= NSRC[SW-1:0];
+      flag_enable_reg <= 3'b101;
     end else if (link_reset) begin
       complete_reg <= 1'b1;
       shift_w2_reg <= NSRC[8:0];
       shift_w1_reg <= NSRC[8:0];
       shift_arrival_reg <= NSRC[8:0];
       enable_reg <= 3'b101;
+      flag_shift_w2_reg <= NSRC[SW-1:0];
+      flag_shift_w1_reg <= NSRC[SW-1:0];
+      flag_shift_arrival_reg <= NSRC[SW-1:0];
+      flag_enable_reg <= 3'b101;
     end else begin
-      complete_reg  <= complete_next;
-      shift_w2_reg  <= shift_w2_next;
+      complete_reg <= complete_next;
+      shift_w2_reg <= shift_w2_next;
       enable_reg[0] <= complete_next && reach_next[0];
+      flag_shift_w2_reg <= shift_w2_next[SW-1:0];
+      flag_enable_reg[0] <= complete_next && reach_next[0];
       if (carry_next != 7'd0) begin
         shift_w1_reg <= carry_shift_w1;
         shift_arrival_reg <= carry_shift_arrival;
         enable_reg[1] <= carry_reach_w1;
         enable_reg[2] <= carry_reach_arrival;
+        flag_shift_w1_reg <= carry_shift_w1[SW-1:0];
+        flag_shift_arrival_reg <= carry_shift_arrival[SW-1:0];
+        flag_enable_reg[1] <= carry_reach_w1;
+        flag_enable_reg[2] <= carry_reach_arrival;
       end else begin
         shift_w1_reg <= shift_w1_next;
         shift_arrival_reg <= shift_arrival_next;
         enable_reg[1] <= complete_next && reach_next[1] && wr_valid;
         enable_reg[2] <= complete_next && reach_next[2];
+        flag_shift_w1_reg <= shift_w1_next[SW-1:0];
+        flag_shift_arrival_reg <= shift_arrival_next[SW-1:0];
+        flag_enable_reg[1] <= complete_next && reach_next[1] && wr_valid;
+        flag_enable_reg[2] <= complete_next && reach_next[2];
       end
     end
   end

@@ -1,4 +1,4 @@
-// Receive slot scan: slot position of every formatter entry and the run of entries that fit.
+// Receive slot scan: slot position of every formatter entry and which entries fit.
 
 module rgl_rx_slot_scan #(
     parameter SEGMENTS = 8,
@@ -16,7 +16,8 @@ module rgl_rx_slot_scan #(
     output reg  [NSRC*SEGMENTS-1:0] aft_seg,
     output reg  [         NSRC-1:0] pos_in,       // inside the beat
     output reg  [         NSRC-1:0] apos_in,
-    output reg  [         NSRC-1:0] fit_run       // entries that fit, a leading run
+    output reg  [         NSRC-1:0] fits,         // each entry on its own, not yet a run
+    output reg                      rest          // a live entry is past the run
 );
 
   localparam LEVELS = $clog2(NSRC);
@@ -112,7 +113,9 @@ module rgl_rx_slot_scan #(
   end
 
   // FIT RUN
-  reg [NSRC-1:0] fits;
+  // The run itself is formed by the formatter from a register. A live entry
+  // is left when some entry does not fit and a live one lies at or after it,
+  // which is found beside the run and not after it.
   reg [NSRC-1:0] more_after;  // a word follows in the source
 
   always @* begin
@@ -120,16 +123,12 @@ module rgl_rx_slot_scan #(
     for (i = NSRC - 2; i >= 0; i = i - 1) begin
       more_after[i] = more_after[i+1] || ent_live[i+1];
     end
+    rest = 1'b0;
     for (i = 0; i < NSRC; i = i + 1) begin
       // a last prefix is taken even in a full beat, its start waits for the next beat
       fits[i] = ent_present[i] && !(ent_body[i] && !pos_in[i]) &&
           !(ent_prefix[i] && !apos_in[i] && more_after[i]);
-    end
-    fit_run = fits;
-    for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
-      for (i = NSRC - 1; i >= (1 << lvl); i = i - 1) begin
-        fit_run[i] = fit_run[i] && fit_run[i-(1<<lvl)];
-      end
+      rest = rest || (!fits[i] && (ent_live[i] || more_after[i]));
     end
   end
 
