@@ -24,7 +24,9 @@ module rgl_rx_ring_checker #(
     input wire             w1_valid,
     input wire [      6:0] w1_length,
     input wire [WORDS-1:0] w2_keep,
-    input wire [      2:0] enable
+    input wire [      2:0] enable,
+    // the merge's flag_*_reg, as {enable, arrival, W1, W2}
+    input wire [3*$clog2(NSRC+WORDS)+2:0] flag_copy
 );
 
   // FILL REGISTER, kept beside the pointers with the words written this cycle
@@ -107,6 +109,14 @@ module rgl_rx_ring_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       shift_arrival == 9'(NSRC) - offset_w1 - 9'(w1_length));
 
+  // the flag shifters' amounts and enables are copies of the registers above
+  localparam SW = $clog2(NSRC + WORDS);
+
+  a_flag_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_copy == {
+    enable, shift_arrival[SW-1:0], shift_w1[SW-1:0], shift_w2[SW-1:0]
+  });
+
 endmodule
 
 bind rgl_rx_ring rgl_rx_ring_checker #(
@@ -133,5 +143,11 @@ bind rgl_rx_ring rgl_rx_ring_checker #(
     .w1_valid     (w1_copy_valid),
     .w1_length    (w1_length),
     .w2_keep      (w2_keep),
-    .enable       (enable)
+    .enable       (enable),
+    .flag_copy    ({
+      u_merge.flag_enable_reg,
+      u_merge.flag_shift_arrival_reg,
+      u_merge.flag_shift_w1_reg,
+      u_merge.flag_shift_w2_reg
+    })
 );
