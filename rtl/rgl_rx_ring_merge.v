@@ -400,9 +400,11 @@ module rgl_rx_ring_merge #(
   // NEXT AMOUNTS, the column's pick unless the take reaches into the arrival
   // Such a take leaves nothing older, so the W1 copy (this arrival) then
   // starts at -t1 whatever the column.
-  wire [8:0] carry_shift_w1 = NSRC[8:0] + {2'b00, carry_next};
+  // formed from the arrival's count alone, so the take only picks them
+  wire [8:0] carry_shift_w1 = NSRC[8:0] + {2'b00, arrival_taken};
   wire [8:0] carry_shift_arrival = carry_shift_w1 - {2'b00, wr_len};
-  wire carry_reach_w1 = carry_next < WORDS[6:0];
+  wire carry_reach_w1 = arrival_taken < WORDS[6:0];
+  wire carry_start = take && (arrival_taken != 7'd0);
   wire carry_reach_arrival = !carry_shift_arrival[8] && (carry_shift_arrival < (NSRC + WORDS)) &&
       (carry_shift_arrival != 9'd0);
 
@@ -433,7 +435,7 @@ module rgl_rx_ring_merge #(
       enable_reg[0] <= complete_next && reach_next[0];
       flag_shift_w2_reg <= shift_w2_next[SW-1:0];
       flag_enable_reg[0] <= complete_next && reach_next[0];
-      if (carry_next != 7'd0) begin
+      if (carry_start) begin
         shift_w1_reg <= carry_shift_w1;
         shift_arrival_reg <= carry_shift_arrival;
         enable_reg[1] <= carry_reach_w1;
