@@ -535,8 +535,8 @@ skipped entries (padding, words past the count), which are present in *M*
 but hold no word, and the formatter's scan passes over them as it does on
 the bypass. If the chunk is not complete, *M* is the chunk alone and no later
 part is reached. The slot and round-up flags of W2 words come from their tags
-and prefix lengths, those of the W1 copy and the arrival from the parse's
-flags. Each part passes a log shifter whose amount, *N* less the part's
+and prefix lengths, and the compaction registers them beside W2. Those of the
+W1 copy and the arrival come from the parse's flags. Each part passes a log shifter whose amount, *N* less the part's
 position, is a register, and so are the complete flag and the mask of W2's
 words (below). The later parts therefore reach the scan through the shifter
 alone, and the chunk's flags come pre-aligned from ``src_flag_reg``. The

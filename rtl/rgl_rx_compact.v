@@ -17,11 +17,15 @@ module rgl_rx_compact (
     // W2, compacted from word 0
     output reg                              w2_valid,
     output wire [                      6:0] w2_count,
-    output reg  [`RGL_PAY_WORDS*(32+2)-1:0] w2_data
+    output reg  [`RGL_PAY_WORDS*(32+2)-1:0] w2_data,
+    output reg  [     2*`RGL_PAY_WORDS-1:0] w2_flag      // takes a slot, rounds up
 );
 
   localparam WORDS = `RGL_PAY_WORDS;
   localparam EW = 34;  // tag and data
+
+  localparam TAG_PREFIX = 2'd2;
+  localparam TAG_LAST_SHORT = 2'd3;
 
   integer               i;
   integer               b;
@@ -118,6 +122,23 @@ module rgl_rx_compact (
 
   always @(posedge clk) begin
     w2_data <= cmp_data[6];
+  end
+
+  // W2 scan flags, formed here so that the merged source starts from a register
+  reg [2*WORDS-1:0] flag_next;
+  reg [        1:0] flag_tag;
+
+  always @* begin
+    for (i = 0; i < WORDS; i = i + 1) begin
+      flag_tag = cmp_data[6][EW*i+32+:2];
+      flag_next[2*i] = flag_tag != TAG_PREFIX;
+      flag_next[2*i+1] = (flag_tag == TAG_LAST_SHORT) ||
+          (flag_tag == TAG_PREFIX && cmp_data[6][EW*i+`RGL_PFX_MARK] && cmp_data[6][EW*i+:`RGL_LEN_W] < 8'd7);
+    end
+  end
+
+  always @(posedge clk) begin
+    w2_flag <= flag_next;
   end
 
   assign w2_count = w2_valid ? w2_n_reg : 7'd0;

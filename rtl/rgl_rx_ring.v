@@ -57,6 +57,7 @@ module rgl_rx_ring #(
   wire                   w2_valid_reg;
   wire    [         6:0] w2_n;
   wire    [WORDS*EW-1:0] w2_data_reg;
+  wire    [ 2*WORDS-1:0] w2_flag_reg;
 
   generate
     if (WORDS == `RGL_PAY_WORDS) begin : g_flit
@@ -72,7 +73,8 @@ module rgl_rx_ring #(
           .w1_count  (w1_n),
           .w2_valid  (w2_valid_reg),
           .w2_count  (w2_n),
-          .w2_data   (w2_data_reg)
+          .w2_data   (w2_data_reg),
+          .w2_flag   (w2_flag_reg)
       );
     end else begin : g_beat
       rgl_rx_beat_compact u_compact (
@@ -87,7 +89,8 @@ module rgl_rx_ring #(
           .w1_count  (w1_n),
           .w2_valid  (w2_valid_reg),
           .w2_count  (w2_n),
-          .w2_data   (w2_data_reg)
+          .w2_data   (w2_data_reg),
+          .w2_flag   (w2_flag_reg)
       );
     end
   endgenerate
@@ -467,6 +470,7 @@ module rgl_rx_ring #(
       .fill              (fill_reg),
       .w1_n              (w1_n),
       .w2_data           (w2_data_reg),
+      .w2_flag           (w2_flag_reg),
       .chunk_hot         (chunk_hot),
       .chunk_present     (present_reg),
       .chunk_words       (chunk_words),

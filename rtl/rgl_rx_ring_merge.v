@@ -23,6 +23,7 @@ module rgl_rx_ring_merge #(
     input  wire [   PTR_W-1:0] fill,
     input  wire [         6:0] w1_n,
     input  wire [WORDS*34-1:0] w2_data,
+    input  wire [ WORDS*2-1:0] w2_flag,             // takes a slot, rounds up
     input  wire [      NSRC:0] chunk_hot,           // chunk count, one-hot
     input  wire [    NSRC-1:0] chunk_present,
     input  wire [ NSRC*32-1:0] chunk_words,
@@ -68,9 +69,6 @@ module rgl_rx_ring_merge #(
   localparam DW = EW - 2;  // word, tag, live
   localparam SW = $clog2(NSRC + WORDS);  // shift amount bits
   localparam LEVELS = $clog2(WORDS + 1);
-
-  localparam TAG_PREFIX = 2'd2;
-  localparam TAG_LAST_SHORT = 2'd3;
 
   integer                   i;
   integer                   b;
@@ -188,7 +186,6 @@ module rgl_rx_ring_merge #(
   // W2's words is a register and does not wait for the count at the shifter.
   reg [   WORDS-1:0] w2_keep_reg;
   reg [WORDS*EW-1:0] w2_part;
-  reg [         1:0] w2_tag;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -202,14 +199,7 @@ module rgl_rx_ring_merge #(
 
   always @* begin
     for (i = 0; i < WORDS; i = i + 1) begin
-      w2_tag = w2_data[34*i+32+:2];
-      w2_part[EW*i+:EW] = {EW{w2_keep_reg[i]}} & {
-        1'b1,
-        (w2_tag == TAG_LAST_SHORT) || (w2_tag == TAG_PREFIX && w2_data[34*i+`RGL_PFX_MARK] &&
-                                       w2_data[34*i+:`RGL_LEN_W] < 8'd7),
-        w2_tag != TAG_PREFIX,
-        w2_data[34*i+:34]
-      };
+      w2_part[EW*i+:EW] = {EW{w2_keep_reg[i]}} & {1'b1, w2_flag[2*i+1], w2_flag[2*i], w2_data[34*i+:34]};
     end
   end
 
