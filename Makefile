@@ -113,6 +113,17 @@ lint:
 	  $(call check,slang-$(b),$(call slang_lint,$(b)))) \
 	exit $$st
 
+# $(call side_by_side,ORDER,CHECKS,JOBS) makes the targets CHECKS, JOBS at a
+# time and started in the order ORDER, then prints each one's output in the
+# order of CHECKS; a check that left no output or printed a FAIL line sets
+# st=1. make test, make formal and make pnr run their checks this way.
+side_by_side = mkdir -p $(LOG_DIR); rm -f $(2:%=$(LOG_DIR)/%.out); \
+  printf '%s\n' $(1) | xargs -P $(3) -I{} sh -c '$(MAKE) --no-print-directory {} >$(LOG_DIR)/{}.out 2>&1'; \
+  for c in $(2); do \
+    if [ -s $(LOG_DIR)/$$c.out ]; then cat $(LOG_DIR)/$$c.out; else echo "FAIL $$c"; echo "  no result"; st=1; fi; \
+    grep -q '^FAIL ' $(LOG_DIR)/$$c.out 2>/dev/null && st=1; \
+  done;
+
 # The checks run side by side, TEST_JOBS at a time, and report in list order.
 # Every top-level test runs on the large build (top-NAME) and on the small
 # build (small-NAME). They start longest first, so that no long check is left
@@ -134,15 +145,8 @@ TEST_FIRST = $(foreach c,$(addprefix unit-,$(TEST_FIRST_UNITS)) \
   $(foreach t,$(TEST_FIRST_TOP),top-$(t) small-$(t)),$(filter $(c),$(TEST_CHECKS)))
 TEST_ORDER = $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TEST_CHECKS))
 test:
-	@st=0; mkdir -p $(LOG_DIR); rm -f $(TEST_CHECKS:%=$(LOG_DIR)/%.out); \
-	$(if $(UNIT_TESTS),,echo "FAIL unit-tests"; echo "  no folder in dv/unit"; st=1;) \
-	printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -I{} \
-	  sh -c '$(MAKE) --no-print-directory {} >$(LOG_DIR)/{}.out 2>&1'; \
-	for c in $(TEST_CHECKS); do \
-	  if [ -s $(LOG_DIR)/$$c.out ]; then cat $(LOG_DIR)/$$c.out; else echo "FAIL $$c"; echo "  no result"; st=1; fi; \
-	  grep -q '^FAIL ' $(LOG_DIR)/$$c.out 2>/dev/null && st=1; \
-	done; \
-	exit $$st
+	@st=0; $(if $(UNIT_TESTS),,echo "FAIL unit-tests"; echo "  no folder in dv/unit"; st=1;) \
+	$(call side_by_side,$(TEST_ORDER),$(TEST_CHECKS),$(TEST_JOBS)) exit $$st
 
 unit-%:
 	@st=0; $(call check,unit-$*,$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$* test-sim) exit $$st
@@ -179,14 +183,7 @@ PNR_JOB_LIST = $(foreach b,$(PNR_BUILDS),$(addprefix pnr-unit-$(b)-,$(call pnr_u
 pnr:
 	@st=0; $(foreach b,$(PNR_BUILDS),$(call pnr_synth_check,$(b)) \
 	  $(if $(PNR_UNITS),,$(call check,pnr-cover-$(b),$(call pnr_cover_cmd,$(b))))) \
-	mkdir -p $(LOG_DIR); rm -f $(PNR_JOB_LIST:%=$(LOG_DIR)/%.out); \
-	printf '%s\n' $(PNR_JOB_LIST) | xargs -P $(PNR_JOBS) -I{} \
-	  sh -c '$(MAKE) --no-print-directory {} >$(LOG_DIR)/{}.out 2>&1'; \
-	for c in $(PNR_JOB_LIST); do \
-	  if [ -s $(LOG_DIR)/$$c.out ]; then cat $(LOG_DIR)/$$c.out; else echo "FAIL $$c"; echo "  no result"; st=1; fi; \
-	  grep -q '^FAIL ' $(LOG_DIR)/$$c.out 2>/dev/null && st=1; \
-	done; \
-	exit $$st
+	$(call side_by_side,$(PNR_JOB_LIST),$(PNR_JOB_LIST),$(PNR_JOBS)) exit $$st
 
 pnr_unit_lanes = $(word 1,$(subst -, ,$(1)))
 pnr_unit_module = $(patsubst $(call pnr_unit_lanes,$(1))-%,%,$(1))

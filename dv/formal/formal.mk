@@ -22,15 +22,8 @@ formal_cmd = cd $(ROOT) && rm -rf $(FORMAL_DIR)/$(1) && \
 FORMAL_CHECKS = $(addprefix formal-,$(FORMAL_PROOFS))
 .PHONY: formal
 formal:
-	@st=0; mkdir -p $(LOG_DIR); rm -f $(FORMAL_CHECKS:%=$(LOG_DIR)/%.out); \
-	$(if $(FORMAL_PROOFS),,echo "FAIL formal"; echo "  no proof in dv/formal"; st=1;) \
-	printf '%s\n' $(FORMAL_CHECKS) | xargs -P $(FORMAL_JOBS) -I{} \
-	  sh -c '$(MAKE) --no-print-directory {} >$(LOG_DIR)/{}.out 2>&1'; \
-	for c in $(FORMAL_CHECKS); do \
-	  if [ -s $(LOG_DIR)/$$c.out ]; then cat $(LOG_DIR)/$$c.out; else echo "FAIL $$c"; echo "  no result"; st=1; fi; \
-	  grep -q '^FAIL ' $(LOG_DIR)/$$c.out 2>/dev/null && st=1; \
-	done; \
-	exit $$st
+	@st=0; $(if $(FORMAL_PROOFS),,echo "FAIL formal"; echo "  no proof in dv/formal"; st=1;) \
+	$(call side_by_side,$(FORMAL_CHECKS),$(FORMAL_CHECKS),$(FORMAL_JOBS)) exit $$st
 
 formal-%:
 	@st=0; $(call check,formal-$*,$(call formal_cmd,$*)) exit $$st
