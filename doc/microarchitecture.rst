@@ -280,9 +280,21 @@ registered slot state:
 
 A walk alone would trail a steady arrival stream for good once a second gap
 has closed, so the count jumps are what keep the acknowledgement within a
-cycle of the arrivals in the usual case of one gap. Held ranges name either
-``commit_reg`` and ``run_reg``, or ``top_gap_reg`` and the highest held
-number, and alternate between the two while both exist.
+cycle of the arrivals in the usual case of one gap.
+
+Held ranges are of two kinds, which alternate while both are ready:
+
+* The first names ``commit_reg`` and the value ``run_reg`` takes next. It is
+  ready whenever the slot lookups of ``commit_reg`` and of the number after it
+  show the first missing and the second held. It does not wait for
+  ``run_reg``, which still lies behind ``commit_reg`` in the cycle after a
+  jump onto a gap, and it names the highest held number as soon as the count
+  shows ``commit_reg`` alone missing.
+* The second names ``top_gap_reg`` and the highest held number. It is ready
+  while ``top_gap_reg`` lies after ``commit_reg`` with a held number above it.
+
+While ``commit_reg`` is itself held, because it walks after a jump that
+landed short of the next gap, only the second kind can be ready.
 
 The held-range repeat count runs from the send cycle of the last range. A
 message is taken in T3 of the link-payload share, and its flit's last beat

@@ -469,7 +469,10 @@ module rgl_rx_sequencer #(
   wire [SEQ_W-1:0] top_span = hi_reg - top_gap_reg;
   wire top_ready = top_valid_reg & ~none_held & ~top_dist[SEQ_W-1] &
       (top_dist != {SEQ_W{1'b0}}) & ~top_span[SEQ_W-1] & (top_span > {{(SEQ_W - 2) {1'b0}}, 2'd1});
-  wire first_ready = ~commit_held & ~run_behind;
+  // The first range is ready whenever commit_reg is missing and the number after it is held,
+  // and names the run end of the next cycle, so that it does not wait for run_reg to catch up
+  // after commit_reg jumps onto a gap.
+  wire first_ready = ~commit_held & commit_probe_held;
   wire send_top = top_ready & (range_top_reg | ~first_ready);
   wire held_taken = msg_taken & msg_valid_reg & ~msg_nak_reg;
   wire [8:0] repeat_reach = {1'b0, repeat_reg} + {8'd0, late_t2};
@@ -490,7 +493,7 @@ module rgl_rx_sequencer #(
   wire [`RGL_MSG_W-1:0] nak_msg_gbn = {`RGL_KIND_CTRL, `RGL_SUB_NAK, 7'd0, 1'b1, gbn_seq_reg};
   wire [`RGL_MSG_W-1:0] nak_msg_sel = {`RGL_KIND_CTRL, `RGL_SUB_NAK, 7'd0, 1'b0, nak_ptr_now};
   wire [`RGL_MSG_W-1:0] held_msg = send_top ? {`RGL_KIND_HELD, top_gap_reg, hi_last} :
-      {`RGL_KIND_HELD, commit_reg, run_reg};
+      {`RGL_KIND_HELD, commit_reg, run_next};
 
   // CONTROL STATE
   always @(posedge clk) begin

@@ -31,7 +31,11 @@ module rgl_rx_sequencer_checker #(
     input logic [`RGL_MSG_W-1:0] msg,
     input logic                  held_taken,
     input logic                  late_t3,
-    input logic [           7:0] held_repeat
+    input logic [           7:0] held_repeat,
+    input logic                  load,
+    input logic                  load_gbn,
+    input logic                  load_sel,
+    input logic                  repeat_due
 );
 
   localparam int SeqW = `RGL_SEQ_W;
@@ -122,17 +126,35 @@ module rgl_rx_sequencer_checker #(
   // each of those must be held.
   logic [SLOTS-1:0] commit_gap;
   logic [SLOTS-1:0] range_gap;
+  logic [SLOTS-1:0] held_at;  // held numbers by distance from the release pointer
+  int unsigned held_end;  // one past the distance of the highest held number
+  logic commit_here;
+  logic after_here;
+  logic only_commit_missing;  // the commit point is the one number missing below the highest held
+  logic [SeqW-1:0] last_held;
 
   always_comb begin
+    held_end = 0;
     for (int d = 0; d < SLOTS; d++) begin
       logic [SeqW-1:0] n;
       logic here;
       n = SeqW'(rel_reg + SeqW'(d));
       here = slot_valid_reg[n[SLOT_W-1:0]] && slot_seq_reg[n[SLOT_W-1:0]] == n;
+      held_at[d] = here;
+      if (here) held_end = d + 1;
       commit_gap[d] = SeqW'(d) < SeqW'(commit_reg - rel_reg) && !here;
       range_gap[d] = SeqW'(n - held_lo) >= SeqW'(1) &&
           SeqW'(n - held_lo) <= SeqW'(held_hi - held_lo) && !here;
     end
+    commit_here = slot_valid_reg[commit_reg[SLOT_W-1:0]] &&
+        slot_seq_reg[commit_reg[SLOT_W-1:0]] == commit_reg;
+    after_here = slot_valid_reg[commit_probe_reg[SLOT_W-1:0]] &&
+        slot_seq_reg[commit_probe_reg[SLOT_W-1:0]] == commit_probe_reg;
+    only_commit_missing = !commit_here && held_end > int'(SeqW'(commit_reg - rel_reg)) + 1;
+    for (int d = 0; d < SLOTS; d++)
+    if (d > int'(SeqW'(commit_reg - rel_reg)) && d < held_end && !held_at[d])
+      only_commit_missing = 1'b0;
+    last_held = SeqW'(rel_reg + SeqW'(held_end) - 1'b1);
   end
 
   a_commit_in_reach :
@@ -158,6 +180,22 @@ module rgl_rx_sequencer_checker #(
       load_held |-> SeqW'(held_lo - commit_reg) < SeqW'(SLOTS) &&
       SeqW'(held_hi - held_lo) >= SeqW'(1) && SeqW'(held_hi - held_lo) < SeqW'(SLOTS))
   else $error("held range after %0d up to %0d is out of order", held_lo, held_hi);
+
+  // HELD RANGE DUE
+  // While the commit point is missing and the number after it is held, a held range is loaded
+  // in every load that no nak takes once the repeat is due. While the commit point is the one
+  // number missing below the highest held one, a range names it and the highest held number.
+  a_held_range_due :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      load && !load_gbn && !load_sel && repeat_due && !commit_here && after_here |-> load_held)
+  else $error("no held range loaded while %0d is missing and %0d held", $sampled(commit_reg),
+              $sampled(commit_probe_reg));
+
+  a_held_range_last :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      load_held && only_commit_missing |-> held_lo == commit_reg && held_hi == last_held)
+  else $error("held range after %0d up to %0d, while only %0d is missing below %0d",
+              $sampled(held_lo), $sampled(held_hi), $sampled(commit_reg), $sampled(last_held));
 
   // MESSAGES
   a_msg_stable :
@@ -251,5 +289,9 @@ bind rgl_rx_sequencer rgl_rx_sequencer_checker #(
     .msg           (msg),
     .held_taken    (held_taken),
     .late_t3       (late_t3),
-    .held_repeat   (held_repeat)
+    .held_repeat   (held_repeat),
+    .load          (load),
+    .load_gbn      (load_gbn),
+    .load_sel      (load_sel),
+    .repeat_due    (repeat_due)
 );
