@@ -1066,7 +1066,8 @@ good payload flit with sequence number *s*, let d = (s - r) mod 1024.
 * When a flit is dropped and no go-back-N nak is outstanding, a go-back-N nak
   names the number after the highest number held, or r when nothing is held.
   This is the first flit dropped unless flits between were lost as well. The
-  nak is no longer outstanding once its number has been held or delivered.
+  nak is no longer outstanding once its number has been held or delivered. A
+  drop while a go-back-N nak waits to be sent forms no other.
 * A bad flit raises a nak for r when r is not held, since its own sequence
   number cannot be trusted.
 

@@ -296,6 +296,12 @@ Held ranges are of two kinds, which alternate while both are ready:
 While ``commit_reg`` is itself held, because it walks after a jump that
 landed short of the next gap, only the second kind can be ready.
 
+A go-back-N nak is formed by a drop while no other waits for the message
+register or is outstanding. It names ``hi_reg`` (the release pointer when
+nothing is held) and is outstanding until that number is held or delivered,
+or until the nak retry. The arrival's number is compared with it in R4 beside
+the hold decision, so a drop in the next cycle already sees the nak ended.
+
 The held-range repeat count runs from the send cycle of the last range. A
 message is taken in T3 of the link-payload share, and its flit's last beat
 leaves a fixed number of cycles later at every width but x1, where the link

@@ -289,8 +289,8 @@ module rgl_rx_sequencer #(
   // NAK STATE
   reg [SEQ_W-1:0] nak_ptr_reg;  // next number to consider for a selective nak
   reg [SEQ_W-1:0] nak_lim_reg;  // naks are due below this
-  reg gbn_pend_reg;
-  reg gbn_out_reg;
+  reg gbn_pend_reg;  // a go-back-N nak waits for the message register
+  reg gbn_out_reg;  // the last go-back-N nak is outstanding
   reg [SEQ_W-1:0] gbn_seq_reg;
   reg [SEQ_W-1:0] run_reg;  // end of the run of held numbers after commit_reg
   reg [SEQ_W-1:0] commit_probe_reg;  // commit_reg + 1
@@ -479,9 +479,12 @@ module rgl_rx_sequencer #(
   wire repeat_due = held_taken ? (held_repeat <= 8'd1) : (repeat_reach >= {1'b0, held_repeat});
   wire held_ready = active & (first_ready | top_ready) & repeat_due;
 
-  // gbn outstanding ends once its number is held or delivered
-  wire [SEQ_W-1:0] gbn_dist = gbn_seq_reg - rel_reg;
-  wire gbn_done = gbn_dist[SEQ_W-1] | (gbn_dist < hi_dist);
+  // GO-BACK-N NAK OUTSTANDING
+  // A nak is outstanding from its forming until its number is held or delivered, or the retry.
+  // The hold or delivery is caught in the cycle it is decided, with a compare that runs beside
+  // the decision, so that a drop in the next cycle sees the nak ended.
+  wire gbn_met = (hold | deliver_now) & (seq == gbn_seq_reg);
+  wire gbn_form = drop & ~gbn_pend_reg & ~(gbn_out_reg & ~retry_due);
 
   // MESSAGE LOAD
   wire load = active & (~msg_valid_reg | msg_taken);
@@ -573,14 +576,13 @@ module rgl_rx_sequencer #(
       end
 
       // go-back-N nak
-      if (drop && !gbn_out_reg && !gbn_pend_reg) begin
+      if (gbn_form) begin
         gbn_pend_reg <= 1'b1;
-        gbn_seq_reg  <= hi_now;
-      end else if (load_gbn) begin
-        gbn_pend_reg <= 1'b0;
         gbn_out_reg  <= 1'b1;
-      end else if (gbn_out_reg && (gbn_done || retry_due)) begin
-        gbn_out_reg <= 1'b0;
+        gbn_seq_reg  <= hi_now;
+      end else begin
+        if (load_gbn) gbn_pend_reg <= 1'b0;
+        if (gbn_met || retry_due) gbn_out_reg <= 1'b0;
       end
 
       // held-range runs

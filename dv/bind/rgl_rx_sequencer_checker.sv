@@ -35,7 +35,12 @@ module rgl_rx_sequencer_checker #(
     input logic                  load,
     input logic                  load_gbn,
     input logic                  load_sel,
-    input logic                  repeat_due
+    input logic                  repeat_due,
+    input logic                  drop,
+    input logic                  gbn_form,
+    input logic                  gbn_pend_reg,
+    input logic                  retry_due,
+    input logic [`RGL_SEQ_W-1:0] hi_now
 );
 
   localparam int SeqW = `RGL_SEQ_W;
@@ -197,6 +202,46 @@ module rgl_rx_sequencer_checker #(
   else $error("held range after %0d up to %0d, while only %0d is missing below %0d",
               $sampled(held_lo), $sampled(held_hi), $sampled(commit_reg), $sampled(last_held));
 
+  // GO-BACK-N NAK
+  // A go-back-N nak is outstanding from its forming until the number it names is held or lies
+  // before the release pointer, or until the nak retry. A drop forms a nak exactly when none is
+  // outstanding and none waits for the message register.
+  logic gbn_live;  // formed and not ended by the retry
+  logic gbn_name_met;
+  logic [SeqW-1:0] gbn_name;
+  logic name_here;
+  logic name_passed;
+  logic gbn_outstanding;
+
+  assign name_here = slot_valid_reg[gbn_name[SLOT_W-1:0]] &&
+      slot_seq_reg[gbn_name[SLOT_W-1:0]] == gbn_name;
+  assign name_passed = SeqW'(gbn_name - rel_reg) >= SeqW'(1 << (SeqW - 1));
+  assign gbn_outstanding = gbn_live && !gbn_name_met && !name_here && !name_passed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      gbn_live <= 1'b0;
+      gbn_name_met <= 1'b0;
+    end else if (gbn_form) begin
+      gbn_live <= 1'b1;
+      gbn_name_met <= 1'b0;
+      gbn_name <= hi_now;
+    end else begin
+      if (retry_due) gbn_live <= 1'b0;
+      if (name_here || name_passed) gbn_name_met <= 1'b1;
+    end
+  end
+
+  a_gbn_once :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      drop && gbn_outstanding && !retry_due |-> !gbn_form)
+  else $error("second go-back-N nak while the one for %0d is outstanding", $sampled(gbn_name));
+
+  a_gbn_formed :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      drop && !gbn_pend_reg && !(gbn_outstanding && !retry_due) |-> gbn_form)
+  else $error("flit dropped with no go-back-N nak outstanding, and none formed");
+
   // MESSAGES
   a_msg_stable :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
@@ -293,5 +338,10 @@ bind rgl_rx_sequencer rgl_rx_sequencer_checker #(
     .load          (load),
     .load_gbn      (load_gbn),
     .load_sel      (load_sel),
-    .repeat_due    (repeat_due)
+    .repeat_due    (repeat_due),
+    .drop          (drop),
+    .gbn_form      (gbn_form),
+    .gbn_pend_reg  (gbn_pend_reg),
+    .retry_due     (retry_due),
+    .hi_now        (hi_now)
 );
