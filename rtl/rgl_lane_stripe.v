@@ -70,8 +70,30 @@ module rgl_lane_stripe #(
     end
   end
 
+  // STALE SHARES, T3
+  // The framing idles for at least one cycle after a slot in which phy_ready was low and
+  // restarts there. A share is stale from a cycle with phy_ready low until that idle cycle
+  // reaches T3 with phy_ready high in it and the cycle before, since an idle cycle that
+  // reaches T3 no later than the rise came from the framing before it restarted.
+  reg  phy_ready_reg;
+  reg  stale_t3_reg;
+  wire stale_t3 = stale_t3_reg | ~phy_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phy_ready_reg <= 1'b0;
+      stale_t3_reg  <= 1'b0;
+    end else begin
+      phy_ready_reg <= phy_ready;
+      stale_t3_reg  <= stale_t3 & (tx_flit_valid | ~phy_ready_reg | ~phy_ready);
+    end
+  end
+
+  // A stale beat loaded while phy_ready is high is dropped there. One loaded while it is low
+  // is sent, and dropped at the output only if phy_ready rises in the cycle it is on phy_tx.
   reg [PHY_BITS-1:0] phy_tx_data_reg;
   reg phy_tx_valid_reg;
+  reg phy_tx_stale_reg;
 
   genvar gw;
   genvar gl;
@@ -125,8 +147,10 @@ module rgl_lane_stripe #(
       always @(posedge clk) begin
         if (!rst_n) begin
           phy_tx_valid_reg <= 1'b0;
+          phy_tx_stale_reg <= 1'b0;
         end else begin
-          phy_tx_valid_reg <= tx_flit_valid;
+          phy_tx_valid_reg <= tx_flit_valid & ~(stale_t3 & phy_ready);
+          phy_tx_stale_reg <= stale_t3;
         end
       end
 
@@ -145,6 +169,7 @@ module rgl_lane_stripe #(
       wire [1:0] part_t3;
       wire [2:0] tap_t3;
       reg [STAGES-1:0] valid_pipe_reg;
+      reg [STAGES-1:0] stale_pipe_reg;
       reg [2*STAGES-1:0] part_pipe_reg;
       reg [3*STAGES-1:0] tap_pipe_reg;
       reg [`RGL_WIDTH_W*STAGES-1:0] width_pipe_reg;
@@ -160,11 +185,13 @@ module rgl_lane_stripe #(
       always @(posedge clk) begin
         if (!rst_n) begin
           valid_pipe_reg <= {STAGES{1'b0}};
+          stale_pipe_reg <= {STAGES{1'b0}};
           part_pipe_reg  <= {2 * STAGES{1'b0}};
           tap_pipe_reg   <= {3 * STAGES{1'b0}};
           width_pipe_reg <= {`RGL_WIDTH_W * STAGES{1'b0}};
         end else begin
           valid_pipe_reg <= {valid_pipe_reg[STAGES-2:0], tx_flit_valid};
+          stale_pipe_reg <= {stale_pipe_reg[STAGES-2:0] | {(STAGES - 1) {~phy_ready}}, stale_t3};
           part_pipe_reg  <= {part_pipe_reg[2*STAGES-3:0], part_t3};
           tap_pipe_reg   <= {tap_pipe_reg[3*STAGES-4:0], tap_t3};
           width_pipe_reg <= {width_pipe_reg[`RGL_WIDTH_W*(STAGES-1)-1:0], tx_width_t3_reg};
@@ -241,23 +268,28 @@ module rgl_lane_stripe #(
         phy_tx_data_reg <= tx_lanes;
       end
 
+      // a share in flight when phy_ready falls is stale too
+      wire stale_t6 = stale_pipe_reg[STAGES-1] | ~phy_ready;
+
       always @(posedge clk) begin
         if (!rst_n) begin
           phy_tx_valid_reg <= 1'b0;
+          phy_tx_stale_reg <= 1'b0;
         end else begin
-          phy_tx_valid_reg <= valid_pipe_reg[STAGES-1];
+          phy_tx_valid_reg <= valid_pipe_reg[STAGES-1] & ~(stale_t6 & phy_ready);
+          phy_tx_stale_reg <= stale_t6;
         end
       end
     end
   endgenerate
 
   // TRANSMIT FLIT INDEX
-  // Counts flits whose last beat has entered the output register since phy_ready rose.
+  // Counts flits whose last share has passed T3 since the framing restarted.
   reg [`RGL_FIDX_W-1:0] tx_index_reg;
   wire tx_last = tx_flit_valid & ({1'b0, tx_share} == beats_of(tx_width_t3_reg) - 5'd1);
 
   always @(posedge clk) begin
-    if (!rst_n || !phy_ready) begin
+    if (!rst_n || stale_t3) begin
       tx_index_reg <= {`RGL_FIDX_W{1'b0}};
     end else if (tx_last) begin
       tx_index_reg <= tx_index_reg + 1'b1;
@@ -386,7 +418,7 @@ module rgl_lane_stripe #(
 
   // OUTPUTS
   assign phy_tx_data = phy_tx_data_reg;
-  assign phy_tx_valid = phy_tx_valid_reg;
+  assign phy_tx_valid = phy_tx_valid_reg & ~(phy_tx_stale_reg & phy_ready);
   assign rx_flit = rx_flit_reg;
   assign rx_flit_valid = rx_valid_reg;
   assign rx_beat = rx_beat_reg;

@@ -43,16 +43,21 @@ module rgl_width_frame #(
   reg slot_end_reg;
   reg [`RGL_WIDTH_W-1:0] width_reg;
   reg [FW-1:0] slot_index_reg;
+  reg fell_reg;  // phy_ready low in a cycle of the running slot
 
   // SLOTS
-  // Slots start only at a boundary, so a started slot always completes its shares.
+  // Slots start only at a boundary, so a started slot always completes its shares. A slot in
+  // which phy_ready was low is followed by at least one idle cycle and a restart at full width
+  // and index 0, even if phy_ready has risen again. The striper drops the beats ahead of that
+  // idle cycle that would leave after the rise, so the partner frames from the restart.
   wire [4:0] last_share = (BEATS_FULL << width_reg) - 5'd1;
   wire boundary = ~run_reg | ({1'b0, share_reg} == last_share);
+  wire resume = phy_ready & ~fell_reg;
   wire [FW-1:0] next_slot_index = run_reg ? slot_index_reg + 1'b1 : {FW{1'b0}};
-  assign at_switch_point = announcing & boundary & run_reg & phy_ready &
+  assign at_switch_point = announcing & boundary & run_reg & resume &
       (next_slot_index == announce_index);
   assign switch_now = at_switch_point & echo_ok;
-  wire [`RGL_WIDTH_W-1:0] slot_width = ~phy_ready ? `RGL_WIDTH_FULL :
+  wire [`RGL_WIDTH_W-1:0] slot_width = ~resume ? `RGL_WIDTH_FULL :
       (switch_now ? target : width_reg);
   wire [4:0] slot_last = (BEATS_FULL << slot_width) - 5'd1;
 
@@ -64,17 +69,20 @@ module rgl_width_frame #(
       slot_end_reg <= 1'b0;
       width_reg <= `RGL_WIDTH_FULL;
       slot_index_reg <= {FW{1'b0}};
+      fell_reg <= 1'b0;
     end else if (boundary) begin
-      run_reg <= phy_ready;
+      run_reg <= resume;
       share_reg <= 4'd0;
-      slot_start_reg <= phy_ready;
-      slot_end_reg <= phy_ready & (slot_last == 5'd0);
+      slot_start_reg <= resume;
+      slot_end_reg <= resume & (slot_last == 5'd0);
       width_reg <= slot_width;
       slot_index_reg <= next_slot_index;
+      fell_reg <= 1'b0;
     end else begin
       share_reg <= share_reg + 4'd1;
       slot_start_reg <= 1'b0;
       slot_end_reg <= ({1'b0, share_reg} + 5'd1 == last_share);
+      fell_reg <= fell_reg | ~phy_ready;
     end
   end
 

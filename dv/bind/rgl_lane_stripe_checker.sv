@@ -9,6 +9,7 @@ module rgl_lane_stripe_checker #(
     input logic                            rst_n,
     input logic                            phy_ready,
     input logic                            tx_flit_valid,
+    input logic [                     3:0] tx_share,
     input logic [        `RGL_WIDTH_W-1:0] tx_width_t3,
     input logic [LANES*`RGL_LANE_BITS-1:0] phy_tx_data,
     input logic                            phy_tx_valid,
@@ -35,9 +36,28 @@ module rgl_lane_stripe_checker #(
     else if (up_cycles < Lag) up_cycles <= up_cycles + 1;
   end
 
-  a_valid_follows :
+  logic valid_lag[Lag];
+  always_ff @(posedge clk) begin
+    valid_lag[0] <= tx_flit_valid;
+    for (int i = 1; i < Lag; i++) valid_lag[i] <= valid_lag[i-1];
+  end
+  wire share_out = up_cycles >= Lag && valid_lag[Lag-1];
+
+  a_valid_from_share :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_tx_valid |-> share_out);
+
+  // A share is withheld only after phy_ready has been low, and no longer than the rest of a
+  // slot at the narrowest width, the framing's idle cycle and the lag from T1 after that.
+  localparam int WithholdMax = ((LANES >= 16) ? 8 : 16) + 2 + Lag + 1;
+  int unsigned since_low = WithholdMax + 1;
+  always_ff @(posedge clk) begin
+    if (!phy_ready) since_low <= 0;
+    else if (since_low <= WithholdMax) since_low <= since_low + 1;
+  end
+
+  a_withheld_after_retrain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phy_tx_valid == (up_cycles >= Lag ? $past(tx_flit_valid, Lag) : 1'b0));
+      share_out && !phy_tx_valid |-> since_low <= WithholdMax);
 
   a_valid_low_in_reset :
   assert property (@(posedge clk) !rst_n |=> !phy_tx_valid);
@@ -55,6 +75,34 @@ module rgl_lane_stripe_checker #(
         phy_tx_valid && gl >= (LANES >> out_width) |->
         phy_tx_data[gl*`RGL_LANE_BITS+:`RGL_LANE_BITS] == '0);
   end
+
+  // FRESH FLIT AFTER A RISE
+  // After phy_ready rises, no beat of a flit begun before it is sent. A beat other than beat 0
+  // goes out with phy_ready high only straight after the beat before it, also sent with
+  // phy_ready high. The first beat sent after a rise is beat 0 at full width.
+  logic [3:0] share_lag[Lag];
+  wire [3:0] out_share = share_lag[Lag-1];
+  always_ff @(posedge clk) begin
+    share_lag[0] <= tx_share;
+    for (int i = 1; i < Lag; i++) share_lag[i] <= share_lag[i-1];
+  end
+
+  logic none_since_rise;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !phy_ready) none_since_rise <= 1'b1;
+    else if (phy_tx_valid) none_since_rise <= 1'b0;
+  end
+
+  a_no_old_beat_after_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_tx_valid && phy_ready && out_share != 4'd0 |->
+      $past(phy_tx_valid && phy_ready) && $past(out_share) == out_share - 4'd1)
+  else $error("beat %0d of a flit begun before phy_ready rose is on phy_tx", out_share);
+
+  a_fresh_flit_after_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_tx_valid && phy_ready && none_since_rise |->
+      out_share == 4'd0 && out_width == `RGL_WIDTH_FULL);
 
   // RECEIVE
   a_flit_from_beat :
@@ -105,6 +153,7 @@ bind rgl_lane_stripe rgl_lane_stripe_checker #(
     .rst_n        (rst_n),
     .phy_ready    (phy_ready),
     .tx_flit_valid(tx_flit_valid),
+    .tx_share     (tx_share),
     .tx_width_t3  (tx_width_t3_reg),
     .phy_tx_data  (phy_tx_data),
     .phy_tx_valid (phy_tx_valid),

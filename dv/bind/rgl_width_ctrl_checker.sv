@@ -70,6 +70,16 @@ module rgl_width_ctrl_checker #(
   a_no_slot_without_phy :
   assert property (@(posedge clk) disable iff (!rst_n) tx_slot_start |-> $past(phy_ready));
 
+  // A slot with phy_ready low in any of its share cycles is followed by an idle cycle, so the
+  // framing restarts at full width and index 0 even after a retraining shorter than the slot.
+  logic low_in_slot_reg;
+  wire low_in_slot = (!tx_slot_start && low_in_slot_reg) || !phy_ready;
+  always_ff @(posedge clk) low_in_slot_reg <= low_in_slot;
+
+  a_idle_after_low_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_run && tx_slot_end && low_in_slot |=> !tx_run);
+
   a_full_width_every_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       tx_run && tx_width == `RGL_WIDTH_FULL && LANES == 16 |-> tx_slot_start && tx_slot_end);
