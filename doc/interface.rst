@@ -196,11 +196,11 @@ holds segment *s* in bits [fs+f-1:fs].
 
 No port accepts a transfer while the block is in reset. In every cycle in
 which ``rst_n`` is low, ``s_tx_ready``, ``m_rx_valid`` and ``s_apb_pready``
-are low. The registered outputs ``phy_tx_valid``, ``phy_retrain`` and ``irq``
-are low, and ``phy_lane_idle`` is all zero, from the cycle after the first
-clock edge that samples ``rst_n`` low until reset ends. The
-first cycle after reset is the first cycle in which ``rst_n`` is high, and an
-APB transfer whose setup phase is in that cycle completes normally.
+are low. The outputs ``phy_tx_valid``, ``phy_retrain`` and ``irq`` are low,
+and ``phy_lane_idle`` is all zero, from the cycle after the first clock edge
+that samples ``rst_n`` low until reset ends. The first cycle after reset is
+the first cycle in which ``rst_n`` is high, and an APB transfer whose setup
+phase is in that cycle completes normally.
 
 
 Client stream
@@ -621,9 +621,15 @@ x1                                16             16
 
 ``phy_tx_valid`` is high in exactly the cycles that carry a beat. While
 ``phy_ready`` is high, flits are sent back to back, each a NOP, payload or
-init flit. The first beat sent after ``phy_ready`` rises is beat 0 of a fresh
-flit. A flit that has started is sent whole even if ``phy_ready`` falls. The
-PHY drops beats that it cannot carry, and replay recovers them.
+init flit. A flit that has started is sent whole even if ``phy_ready`` falls,
+unless ``phy_ready`` rises again before its last beat. From the cycle of a
+rise on, no beat is sent of a flit whose first share cycle (see Transmit
+timing and placement) came before the rise, whether it has started or not.
+The first beat sent after ``phy_ready`` rises is therefore beat 0 of a fresh
+flit, and it is on ``phy_tx_data`` no later than 11 cycles after the cycle of
+the rise on the large build and 22 on the small build. So that the beat in the
+cycle of the rise can be withheld, ``phy_tx_valid`` depends on ``phy_ready`` in
+that cycle. The PHY drops beats that it cannot carry, and replay recovers them.
 
 On receive, only beats with ``phy_rx_valid`` high count, and they may come
 with gaps between them. The receiver restarts its beat phase and flit index on

@@ -65,6 +65,10 @@ and aligned with T1, the cycle in which a share is placed:
   boundary, so a slot that has started always completes its shares, even if
   the PHY drops ready. Beats that reach the output register while
   ``phy_ready`` is low are dropped by the PHY and recovered by replay.
+* A slot in which ``phy_ready`` was low in any share cycle is followed by at
+  least one cycle with ``wc_tx_run`` low, even if ``phy_ready`` has risen
+  again by its last share. The framing then restarts at full width with slot
+  index 0, as the partner's receiver does at the rise.
 * ``wc_tx_slot_start`` and ``wc_tx_slot_end`` mark the first and last share of
   a flit slot. At x16 on the large build both are high in every cycle.
 * ``wc_tx_share`` is the share (beat) index within the flit and
@@ -73,6 +77,27 @@ and aligned with T1, the cycle in which a share is placed:
 Share *k* of a flit at *W* lanes holds payload words 4Wk up to
 min(4W(k+1), 59) - 1. The flit is sent as 16/W beats and beat *k* carries
 flit bytes 16Wk to 16W(k+1) - 1.
+
+The beats that a retraining leaves behind are dropped at the lane striper, not
+in the framing. The striper marks a share stale from any cycle with
+``phy_ready`` low until the framing's idle cycle reaches T3 with ``phy_ready``
+high in that cycle and the one before. An idle cycle that reaches T3 by the
+rise left the framing before it restarted, so it does not end the mark. The
+mark travels with the share to the output register, and a share in flight when
+``phy_ready`` falls is marked on its way. A stale beat loaded while
+``phy_ready`` is high is not sent. One loaded while it is low is sent unless
+``phy_ready`` rises in the cycle it is on ``phy_tx_data``, where a gate on
+``phy_tx_valid`` withholds it. So the first beat after a rise is beat 0 of the
+restarted framing, at most the rest of a slot, the idle cycle and the lead
+after the rise (11 cycles at x2 on the large build, 22 at x1 on the small
+build).
+
+Every other unit sees each slot complete. A dropped flit keeps its replay row,
+sequence number and credits and counts as sent. It is resent as a flit that
+the PHY dropped while not ready is, by the go-back-N that the rise starts, by a
+nak or by the replay timer. Nothing waits for the dropped beats.
+``ls_tx_flit_index`` restarts with the stale mark, so it agrees with the
+framing's slot index for L0p.
 
 Packer
 ------
@@ -247,7 +272,7 @@ after ``phy_ready`` rises and presents each assembled flit in R1 with
 ``ls_rx_flit``. While ``wc_rx_switch`` is high, the flit two after the one on
 ``ls_rx_flit`` is assembled at ``wc_rx_width``, and ``wc_rx_width`` also sets
 the width at each framing restart. ``ls_tx_flit_index`` counts the flits whose
-last beat has entered ``phy_tx_data`` since ``phy_ready`` rose. The striper
+last share has passed T3 since the transmit framing restarted. The striper
 delays ``wc_tx_width`` by two cycles to align it with ``tp_share`` in T3. The FEC unit presents the corrected payload and the used
 word count in R2 (not yet CRC-checked) and, in R4, ``fe_lp_valid`` for every
 flit, ``fe_good`` and the corrected link payload ``fe_lp``. Every unit that
