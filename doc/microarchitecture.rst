@@ -707,6 +707,22 @@ Events
 Each unit reports events as one-cycle pulses, at most one per counter per
 cycle. ``rgl_link`` gathers them into the counter vector of the registers.
 
+Registers
+---------
+
+The register block decodes the APB address in the setup phase and registers
+the result as one select per register, one per counter and a mapped flag.
+The access phase only gates these with ``PSEL``, ``PENABLE`` and ``PWRITE``,
+so no address compare lies on the path of a write, a counter clear or
+``PSLVERR``. APB4 holds the address through the access phase, so the
+registered decode always matches the address of the access. The decode
+registers also load in reset and have no reset value, because a transfer
+whose setup phase falls in the last cycle of reset completes in the first
+cycle after it.
+
+Each counter adds one to its own register, and its event only enables the
+load, so neither the event nor the clear enters the carry chain.
+
 Small build beat datapath
 -------------------------
 

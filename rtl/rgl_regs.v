@@ -62,14 +62,28 @@ module rgl_regs #(
   localparam [31:0] BUILD_VALUE = (ROWS << 16) | (SEGMENTS << 8) | LANES;
   localparam CNT_W = 32;
 
-  // ACCESS DECODE
-  wire read_access = s_apb_psel & s_apb_penable & ~s_apb_pwrite;
-  wire write_access = s_apb_psel & s_apb_penable & s_apb_pwrite & rst_n;
+  // register select indices
+  localparam SEL_ID = 0;
+  localparam SEL_BUILD = 1;
+  localparam SEL_CONTROL = 2;
+  localparam SEL_STATUS = 3;
+  localparam SEL_INT_STATUS = 4;
+  localparam SEL_INT_ENABLE = 5;
+  localparam SEL_REPLAY_TIMER = 6;
+  localparam SEL_REPLAY_LIMIT = 7;
+  localparam SEL_NAK_RETRY = 8;
+  localparam SEL_HOLD_ROOM = 9;
+  localparam SEL_L0P_ACK_LIMIT = 10;
+  localparam SEL_L0P_ABANDON_LIMIT = 11;
+  localparam SEL_INIT_TIMEOUT = 12;
+  localparam SEL_HELD_REPEAT = 13;
+  localparam SEL_L0P_REQUEST = 14;
+  localparam SEL_L0P_STATUS = 15;
+  localparam SEL_BAD_LIMIT = 16;
+  localparam SELECTS = 17;
 
+  // SETUP PHASE DECODE
   wire [`RGL_APB_AW-1:0] address = {s_apb_paddr[`RGL_APB_AW-1:2], 2'b00};
-  wire [31:0] strobe_mask = {
-    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
-  };
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`RGL_APB_AW-1:0] cnt_offset = address - `RGL_REG_CNT_BASE;
@@ -78,22 +92,62 @@ module rgl_regs #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [4:0] cnt_index = cnt_offset[6:2];
 
-  reg mapped;
-  reg [31:0] read_value;
-  wire [`RGL_COUNTERS*32-1:0] count_flat;
+  reg [SELECTS-1:0] select_next;
+  reg [`RGL_COUNTERS-1:0] count_select_next;
+  integer ci;
   always @(*) begin
+    select_next = {SELECTS{1'b0}};
     case (address)
-      `RGL_REG_ID, `RGL_REG_BUILD, `RGL_REG_CONTROL, `RGL_REG_STATUS, `RGL_REG_INT_STATUS,
-          `RGL_REG_INT_ENABLE, `RGL_REG_REPLAY_TIMER, `RGL_REG_REPLAY_LIMIT, `RGL_REG_NAK_RETRY,
-          `RGL_REG_HOLD_ROOM, `RGL_REG_L0P_ACK_LIMIT, `RGL_REG_L0P_ABANDON_LIMIT,
-          `RGL_REG_INIT_TIMEOUT, `RGL_REG_HELD_REPEAT, `RGL_REG_L0P_REQUEST,
-          `RGL_REG_L0P_STATUS, `RGL_REG_BAD_LIMIT:
-      mapped = 1'b1;
-      default: mapped = in_cnt_range;
+      `RGL_REG_ID: select_next[SEL_ID] = 1'b1;
+      `RGL_REG_BUILD: select_next[SEL_BUILD] = 1'b1;
+      `RGL_REG_CONTROL: select_next[SEL_CONTROL] = 1'b1;
+      `RGL_REG_STATUS: select_next[SEL_STATUS] = 1'b1;
+      `RGL_REG_INT_STATUS: select_next[SEL_INT_STATUS] = 1'b1;
+      `RGL_REG_INT_ENABLE: select_next[SEL_INT_ENABLE] = 1'b1;
+      `RGL_REG_REPLAY_TIMER: select_next[SEL_REPLAY_TIMER] = 1'b1;
+      `RGL_REG_REPLAY_LIMIT: select_next[SEL_REPLAY_LIMIT] = 1'b1;
+      `RGL_REG_NAK_RETRY: select_next[SEL_NAK_RETRY] = 1'b1;
+      `RGL_REG_HOLD_ROOM: select_next[SEL_HOLD_ROOM] = 1'b1;
+      `RGL_REG_L0P_ACK_LIMIT: select_next[SEL_L0P_ACK_LIMIT] = 1'b1;
+      `RGL_REG_L0P_ABANDON_LIMIT: select_next[SEL_L0P_ABANDON_LIMIT] = 1'b1;
+      `RGL_REG_INIT_TIMEOUT: select_next[SEL_INIT_TIMEOUT] = 1'b1;
+      `RGL_REG_HELD_REPEAT: select_next[SEL_HELD_REPEAT] = 1'b1;
+      `RGL_REG_L0P_REQUEST: select_next[SEL_L0P_REQUEST] = 1'b1;
+      `RGL_REG_L0P_STATUS: select_next[SEL_L0P_STATUS] = 1'b1;
+      `RGL_REG_BAD_LIMIT: select_next[SEL_BAD_LIMIT] = 1'b1;
+      default: ;
     endcase
+    for (ci = 0; ci < `RGL_COUNTERS; ci = ci + 1) begin
+      count_select_next[ci] = in_cnt_range && ({27'd0, cnt_index} == ci);
+    end
   end
 
-  wire wr_valid = write_access & mapped;
+  // APB4 holds the address from the setup phase through the access phase, so
+  // the decode is registered in the setup phase and the access phase only
+  // gates it. It is loaded in reset too and needs no reset value, because a
+  // transfer set up in the last cycle of reset completes in the first cycle after it.
+  reg [SELECTS-1:0] select_reg;
+  reg [`RGL_COUNTERS-1:0] count_select_reg;
+  reg mapped_reg;
+
+  always @(posedge clk) begin
+    if (s_apb_psel && !s_apb_penable) begin
+      select_reg <= select_next;
+      count_select_reg <= count_select_next;
+      mapped_reg <= (|select_next) | in_cnt_range;
+    end
+  end
+
+  // ACCESS PHASE
+  // Reset takes priority in every register that a write loads, so rst_n is left out of the write.
+  wire access = s_apb_psel & s_apb_penable;
+  wire read_access = access & ~s_apb_pwrite;
+  wire write_access = access & s_apb_pwrite;
+  wire [SELECTS-1:0] write_hit = {SELECTS{write_access}} & select_reg;
+
+  wire [31:0] strobe_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
 
   // Only the control pulses and the clear bits are taken from the raw write data.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -117,6 +171,7 @@ module rgl_regs #(
   reg [`RGL_INTS-1:0] int_enable_reg;
 
   // Bytes with a strobe low keep their value. Reserved bits of the merged word are dropped.
+  reg [31:0] read_value;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] write_merged = (read_value & ~strobe_mask) | (s_apb_pwdata & strobe_mask);
   /* verilator lint_on UNUSEDSIGNAL */
@@ -138,28 +193,21 @@ module rgl_regs #(
       l0p_req_reg <= 1'b0;
       retrain_req_reg <= 1'b0;
     end else begin
-      l0p_req_reg <= 1'b0;
-      retrain_req_reg <= 1'b0;
-      if (wr_valid) begin
-        case (address)
-          `RGL_REG_CONTROL: retrain_req_reg <= wdata_masked[0];
-          `RGL_REG_INT_ENABLE: int_enable_reg <= write_merged[`RGL_INTS-1:0];
-          `RGL_REG_REPLAY_TIMER: replay_timer_reg <= write_merged[15:0];
-          `RGL_REG_REPLAY_LIMIT: replay_limit_reg <= write_merged[7:0];
-          `RGL_REG_NAK_RETRY: nak_retry_reg <= write_merged[15:0];
-          `RGL_REG_HOLD_ROOM: hold_room_reg <= write_merged[8:0];
-          `RGL_REG_L0P_ACK_LIMIT: l0p_ack_limit_reg <= write_merged[15:0];
-          `RGL_REG_L0P_ABANDON_LIMIT: l0p_abandon_limit_reg <= write_merged[15:0];
-          `RGL_REG_INIT_TIMEOUT: init_timeout_reg <= write_merged[15:0];
-          `RGL_REG_HELD_REPEAT: held_repeat_reg <= write_merged[7:0];
-          `RGL_REG_BAD_LIMIT: bad_limit_reg <= write_merged[7:0];
-          `RGL_REG_L0P_REQUEST: begin
-            l0p_width_reg <= write_merged[1:0];
-            l0p_prio_reg  <= write_merged[2];
-            l0p_req_reg   <= wdata_masked[31];
-          end
-          default: ;
-        endcase
+      retrain_req_reg <= write_hit[SEL_CONTROL] & wdata_masked[0];
+      l0p_req_reg <= write_hit[SEL_L0P_REQUEST] & wdata_masked[31];
+      if (write_hit[SEL_INT_ENABLE]) int_enable_reg <= write_merged[`RGL_INTS-1:0];
+      if (write_hit[SEL_REPLAY_TIMER]) replay_timer_reg <= write_merged[15:0];
+      if (write_hit[SEL_REPLAY_LIMIT]) replay_limit_reg <= write_merged[7:0];
+      if (write_hit[SEL_NAK_RETRY]) nak_retry_reg <= write_merged[15:0];
+      if (write_hit[SEL_HOLD_ROOM]) hold_room_reg <= write_merged[8:0];
+      if (write_hit[SEL_L0P_ACK_LIMIT]) l0p_ack_limit_reg <= write_merged[15:0];
+      if (write_hit[SEL_L0P_ABANDON_LIMIT]) l0p_abandon_limit_reg <= write_merged[15:0];
+      if (write_hit[SEL_INIT_TIMEOUT]) init_timeout_reg <= write_merged[15:0];
+      if (write_hit[SEL_HELD_REPEAT]) held_repeat_reg <= write_merged[7:0];
+      if (write_hit[SEL_BAD_LIMIT]) bad_limit_reg <= write_merged[7:0];
+      if (write_hit[SEL_L0P_REQUEST]) begin
+        l0p_width_reg <= write_merged[1:0];
+        l0p_prio_reg  <= write_merged[2];
       end
     end
   end
@@ -179,11 +227,9 @@ module rgl_regs #(
   reg [`RGL_INTS-1:0] int_status_reg;
   reg irq_reg;
 
-  wire int_status_wr = wr_valid & (address == `RGL_REG_INT_STATUS);
-  wire [`RGL_INTS-1:0] int_clear = int_status_wr ? wdata_masked[`RGL_INTS-1:0] : {`RGL_INTS{1'b0}};
+  wire [`RGL_INTS-1:0] int_clear = {`RGL_INTS{write_hit[SEL_INT_STATUS]}} & wdata_masked[`RGL_INTS-1:0];
   wire [`RGL_INTS-1:0] int_status_next = (int_status_reg & ~int_clear) | int_events;
-  wire int_enable_wr_hit = wr_valid & (address == `RGL_REG_INT_ENABLE);
-  wire [`RGL_INTS-1:0] int_enable_next = int_enable_wr_hit ? write_merged[`RGL_INTS-1:0] : int_enable_reg;
+  wire [`RGL_INTS-1:0] int_enable_next = write_hit[SEL_INT_ENABLE] ? write_merged[`RGL_INTS-1:0] : int_enable_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -197,15 +243,15 @@ module rgl_regs #(
 
   // EVENT COUNTERS
   // A write clears the counter whatever the strobes, and an event in the same cycle still counts.
-  wire cnt_write = wr_valid & in_cnt_range;
+  wire [`RGL_COUNTERS*CNT_W-1:0] count_flat;
 
   genvar gi;
   generate
     for (gi = 0; gi < `RGL_COUNTERS; gi = gi + 1) begin : g_count
       reg [CNT_W-1:0] value_reg;
-      wire clear_hit = cnt_write & (cnt_index == gi);
-      // The clear selects after the increment, so the address decode stays out of the carry chain.
-      wire [CNT_W-1:0] value_plus = value_reg + {{(CNT_W - 1) {1'b0}}, events[gi]};
+      wire clear_hit = write_access & count_select_reg[gi];
+      // The event only enables the increment, so neither it nor the clear enters the carry chain.
+      wire [CNT_W-1:0] value_plus = value_reg + {{(CNT_W - 1) {1'b0}}, 1'b1};
       always @(posedge clk) begin
         if (!rst_n) begin
           value_reg <= {CNT_W{1'b0}};
@@ -220,47 +266,42 @@ module rgl_regs #(
   endgenerate
 
   // READ DATA
-  // Only the counters that exist are selected, so no index reads past the vector.
-  reg [CNT_W-1:0] count_read;
-  integer ci;
-  always @(*) begin
-    count_read = {CNT_W{1'b0}};
-    for (ci = 0; ci < `RGL_COUNTERS; ci = ci + 1) begin
-      if ({27'd0, cnt_index} == ci) count_read = count_flat[ci*CNT_W+:CNT_W];
-    end
-  end
+  // The selects are one-hot or zero, so the words are merged by OR.
+  wire [SELECTS*32-1:0] register_words;
+  assign register_words[SEL_ID*32+:32] = `RGL_ID_VALUE;
+  assign register_words[SEL_BUILD*32+:32] = BUILD_VALUE;
+  assign register_words[SEL_CONTROL*32+:32] = 32'd0;
+  assign register_words[SEL_STATUS*32+:32] = {24'd0, l0p_state, width, phy_ready, link_state};
+  assign register_words[SEL_INT_STATUS*32+:32] = {{(32 - `RGL_INTS) {1'b0}}, int_status_reg};
+  assign register_words[SEL_INT_ENABLE*32+:32] = {{(32 - `RGL_INTS) {1'b0}}, int_enable_reg};
+  assign register_words[SEL_REPLAY_TIMER*32+:32] = {16'd0, replay_timer_reg};
+  assign register_words[SEL_REPLAY_LIMIT*32+:32] = {24'd0, replay_limit_reg};
+  assign register_words[SEL_NAK_RETRY*32+:32] = {16'd0, nak_retry_reg};
+  assign register_words[SEL_HOLD_ROOM*32+:32] = {23'd0, hold_room_reg};
+  assign register_words[SEL_L0P_ACK_LIMIT*32+:32] = {16'd0, l0p_ack_limit_reg};
+  assign register_words[SEL_L0P_ABANDON_LIMIT*32+:32] = {16'd0, l0p_abandon_limit_reg};
+  assign register_words[SEL_INIT_TIMEOUT*32+:32] = {16'd0, init_timeout_reg};
+  assign register_words[SEL_HELD_REPEAT*32+:32] = {24'd0, held_repeat_reg};
+  assign register_words[SEL_L0P_REQUEST*32+:32] = {29'd0, l0p_prio_reg, l0p_width_reg};
+  assign register_words[SEL_L0P_STATUS*32+:32] = {25'd0, width, l0p_outcome, l0p_state};
+  assign register_words[SEL_BAD_LIMIT*32+:32] = {24'd0, bad_limit_reg};
 
+  integer ri;
   always @(*) begin
     read_value = 32'd0;
-    case (address)
-      `RGL_REG_ID: read_value = `RGL_ID_VALUE;
-      `RGL_REG_BUILD: read_value = BUILD_VALUE;
-      `RGL_REG_CONTROL: read_value = 32'd0;
-      `RGL_REG_STATUS: read_value = {24'd0, l0p_state, width, phy_ready, link_state};
-      `RGL_REG_INT_STATUS: read_value = {{(32 - `RGL_INTS) {1'b0}}, int_status_reg};
-      `RGL_REG_INT_ENABLE: read_value = {{(32 - `RGL_INTS) {1'b0}}, int_enable_reg};
-      `RGL_REG_REPLAY_TIMER: read_value = {16'd0, replay_timer_reg};
-      `RGL_REG_REPLAY_LIMIT: read_value = {24'd0, replay_limit_reg};
-      `RGL_REG_NAK_RETRY: read_value = {16'd0, nak_retry_reg};
-      `RGL_REG_HOLD_ROOM: read_value = {23'd0, hold_room_reg};
-      `RGL_REG_L0P_ACK_LIMIT: read_value = {16'd0, l0p_ack_limit_reg};
-      `RGL_REG_L0P_ABANDON_LIMIT: read_value = {16'd0, l0p_abandon_limit_reg};
-      `RGL_REG_INIT_TIMEOUT: read_value = {16'd0, init_timeout_reg};
-      `RGL_REG_HELD_REPEAT: read_value = {24'd0, held_repeat_reg};
-      `RGL_REG_BAD_LIMIT: read_value = {24'd0, bad_limit_reg};
-      `RGL_REG_L0P_REQUEST: read_value = {29'd0, l0p_prio_reg, l0p_width_reg};
-      `RGL_REG_L0P_STATUS: read_value = {25'd0, width, l0p_outcome, l0p_state};
-      default: begin
-        if (in_cnt_range) read_value = count_read;
-      end
-    endcase
+    for (ri = 0; ri < SELECTS; ri = ri + 1) begin
+      read_value = read_value | ({32{select_reg[ri]}} & register_words[ri*32+:32]);
+    end
+    for (ri = 0; ri < `RGL_COUNTERS; ri = ri + 1) begin
+      read_value = read_value | ({CNT_W{count_select_reg[ri]}} & count_flat[ri*CNT_W+:CNT_W]);
+    end
   end
 
   // OUTPUTS
   // PREADY follows rst_n, so there are no wait states and nothing is accepted in reset.
   assign s_apb_pready = rst_n;
   assign s_apb_prdata = read_access ? read_value : 32'd0;
-  assign s_apb_pslverr = s_apb_psel & s_apb_penable & rst_n & ~mapped;
+  assign s_apb_pslverr = access & rst_n & ~mapped_reg;
   assign irq = irq_reg;
 
   assign replay_timer = replay_timer_reg;

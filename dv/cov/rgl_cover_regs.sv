@@ -17,8 +17,8 @@ module rgl_cover_regs (
     input wire                      irq,
     input wire  [`RGL_INTS-1:0]     int_events,
     input wire  [`RGL_INTS-1:0]     int_clear,
-    input wire                      cnt_write,
-    input wire  [4:0]               cnt_index,
+    input wire                      write_access,
+    input wire  [`RGL_COUNTERS-1:0] count_select,
     input wire  [`RGL_COUNTERS-1:0] events,
     input wire                      retrain_req,
     input wire                      l0p_req
@@ -47,30 +47,29 @@ module rgl_cover_regs (
 
   // COUNTERS AND PULSES
   c_counter_clear_with_event :
-  cover property (@(posedge clk) disable iff (!rst_n) cnt_write &&
-      cnt_index < `RGL_COUNTERS && events[cnt_index]);
+  cover property (@(posedge clk) disable iff (!rst_n) write_access && |(count_select & events));
   c_software_retrain : cover property (@(posedge clk) disable iff (!rst_n) retrain_req);
   c_software_l0p_request : cover property (@(posedge clk) disable iff (!rst_n) l0p_req);
 
 endmodule
 
 bind rgl_regs rgl_cover_regs u_cover_regs (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .psel       (s_apb_psel),
-    .penable    (s_apb_penable),
-    .pwrite     (s_apb_pwrite),
-    .pstrb      (s_apb_pstrb),
-    .pready     (s_apb_pready),
-    .pslverr    (s_apb_pslverr),
-    .irq        (irq),
-    .int_events (int_events),
-    .int_clear  (int_clear),
-    .cnt_write  (cnt_write),
-    .cnt_index  (cnt_index),
-    .events     (events),
-    .retrain_req(retrain_req),
-    .l0p_req    (l0p_req)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .psel        (s_apb_psel),
+    .penable     (s_apb_penable),
+    .pwrite      (s_apb_pwrite),
+    .pstrb       (s_apb_pstrb),
+    .pready      (s_apb_pready),
+    .pslverr     (s_apb_pslverr),
+    .irq         (irq),
+    .int_events  (int_events),
+    .int_clear   (int_clear),
+    .write_access(write_access),
+    .count_select(count_select_reg),
+    .events      (events),
+    .retrain_req (retrain_req),
+    .l0p_req     (l0p_req)
 );
 
 `default_nettype wire
