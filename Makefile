@@ -45,7 +45,8 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   held_repeat_spacing held_repeat_width l0p_request_after_switch credits_exact_returns \
   reset_one_cycle_a reset_one_cycle_b bad_limit_consecutive \
   timers_across_widths timers_nak_retry timers_l0p_widths timers_l0p_switch \
-  timers_replay_widths replay_release_end gbn_freed_dense timer_writes
+  timers_replay_widths replay_release_end gbn_freed_dense timer_writes \
+  short_retrain_widths
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
 # macros and their simulation models in dv/models
@@ -57,7 +58,7 @@ endif
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-KNOWN_FAIL ?=
+KNOWN_FAIL ?= top-short_retrain_widths small-short_retrain_widths
 export KNOWN_FAIL
 
 # MUTANTS

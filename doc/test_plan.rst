@@ -594,6 +594,21 @@ yet, and known means that it runs and fails for a listed known issue.
        passed it is not made, because the specification gives no cycle for
        the event then
      - passes
+   * - short_retrain_widths
+     - retrainings shorter than the rest of a flit under way, six at each
+       width of the build (x16 to x2, small build x4 to x1), under saturating
+       traffic both ways with ``BAD_LIMIT`` and ``REPLAY_LIMIT`` at 0, so that
+       no retrain request of the block can bring back a receiver put out of
+       step. Each round drops ``phy_ready`` for one or two cycles after beat
+       0 of a flit of A or B, or for a drawn length after a drawn beat. The
+       first flit after every rise must frame from its first beat (see
+       Framing after a rise), each rise must be followed by 30 packets each
+       way within 8,000 cycles, every packet arrives once and in order, the
+       block asks for no retraining, and ``BAD``, ``RETRAINS``,
+       ``LINK_DOWNS`` and ``PROTOCOL_ERRORS`` read 0. It fails as not
+       reached unless ``phy_ready`` rose with a flit of each end unfinished
+       at each width of two beats or more
+     - known
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx
@@ -677,6 +692,35 @@ knows E only as lying between the cycle after the last non-init link
 payload was formed and the cycle the first init one was. It checks the
 retrain rule there only where the rule gives the same answer over the whole
 range.
+
+Framing after a rise
+~~~~~~~~~~~~~~~~~~~~
+
+In every test the reference model restarts its framing of each ``phy_tx``
+at the first beat after ``phy_ready`` rises, at full width, whatever the
+flit before it, and the flit framed from that beat must pass its CRC and
+parity. A flit left unfinished at the rise is kept for two uses:
+
+* The beats after the rise are also taken as its rest. If it then passes
+  its CRC, the check names the beats of the old flit sent after the rise.
+* The slots from it (or from the one after the last flit sent) up to the
+  rise may hold new flits that are resent in the go-back-N that follows.
+  Each of the next new flits uses one of these slots up. A new flit that
+  does not fit the placement of its own slot is placed in the first of them
+  whose placement it fits, the payload bytes of any beats sent included.
+
+``short_retrain_widths`` trains for fewer cycles than the channel delay, so
+it starts every retraining through the PHY model's own retrain cycle, which
+empties the channel after the beat of that cycle has entered it. The beat
+that outlives a retraining started at a rising edge (see Slot judge) cannot
+arise then. A guard in the test fails the run if a receiver is given a beat
+that was sent before the rise.
+
+A slot that begins before a rise sends nothing after it, so the first beat
+after a rise can wait for the next slot and the share lag. The testbench
+reports a cycle without a beat on ``phy_tx`` only from 23 cycles after a
+rise on the small build (an x1 slot and the share lag) and from 17 cycles
+after it on the large build, while ``phy_ready`` stays high.
 
 Sizing on the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~

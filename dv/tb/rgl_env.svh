@@ -33,7 +33,10 @@ class rgl_env;
   bit                 finished;
   bit                 rst_low_prev     [2];
   longint             gap_start        [2];
-  localparam int TX_GAP_GRACE = 16;
+  // No beat is sent after a rise of phy_ready from a slot that began before
+  // it, so on the small build the first beat can wait for the end of an x1
+  // slot and the share lag (22 cycles).
+  localparam int TX_GAP_GRACE = TB_SMALL ? 22 : 16;
   int link_downs_seen;
   bit link_up_prev[2] = '{1, 1};
   longint link_lost_at = -1000;  // last fall of phy_link_up at either end
@@ -266,6 +269,7 @@ class rgl_env;
       // framing restarts with the first beat after phy_ready rises
       if (!phy.ready) begin
         model.tx_restart[i] = 1;
+        model.ready_low_at[i] = n;
         model.pend_cancel(i, n);
       end
       else if (vif[i].phy_tx_valid !== 1'b1 && model.tx_state[i] == TXS_ACTIVE)

@@ -170,6 +170,32 @@ class rgl_ref_model;
   int fi_wi[2][TB_SEQ_MOD];
   real st_missing_slots[2];  // beats missing on phy_tx while active, in slots
 
+  // FRAMING AFTER phy_ready RISES, by instance. The first beat after a
+  // rise starts a flit, so the first flit framed from it must pass its CRC.
+  // The beats of a flit left unfinished at the rise are fed on with the
+  // later ones to name a continuation. No beat is sent after the rise from
+  // a slot that began before it, so the slots from the unfinished one (or
+  // the one after the last flit) to the rise are kept. Each of the next new
+  // flits uses one of them up, and one that does not fit its own slot is
+  // placed in the first of them that it fits.
+  longint ready_low_at[2] = '{-1, -1};  // last cycle with phy_ready low
+  bit rise_v[2];  // the flit being framed is the first after a rise
+  longint rise_at[2];  // the rise, and the first beat after it
+  longint rise_beat[2];
+  bit rise_told[2];  // a continuation was reported for this rise
+  int st_rise_cut[2][5];  // rises with a flit unfinished, by its width
+  int st_rise_checked[2];
+  bit cont_v[2];
+  flit_t cont_f[2];
+  int cont_w[2];
+  int cont_b[2];
+  int cont_nb[2];
+  longint cont_first[2];
+  longint unsent_t1[2][$];  // first share cycle of each slot unsent at a rise
+  int unsent_w[2][$];
+  int unsent_nb[2][$];  // beats sent, and the flit they hold
+  flit_t unsent_f[2][$];
+
   // RECEIVE FRAMING, by direction: beats as the PHY delivers them
   flit_t rx_asm[2];
   int rx_nb[2];
@@ -472,6 +498,7 @@ class rgl_ref_model;
     cb_sel[d].delete();
     cb_lim[d].delete();
     tx_next_seq[d] = 0;
+    unsent_clear(d);
     rx_exp_seq[1-d] = 0;
     rx_cut[1-d] = 0;
     rx_unsync[1-d] = 0;
@@ -623,8 +650,8 @@ class rgl_ref_model;
   // BEAT ON phy_tx OF INSTANCE i IN CYCLE cyc; ready is phy_ready then.
   // Returns 1 when the beat completes a flit (then in tx_flit_asm).
   function bit tx_beat_in(int i, const ref phy_vec_t p, input longint cyc, input bit ready);
+    if (tx_restart[i] && ready) rise_begin(i, cyc);
     if (tx_b[i] == 0) begin
-      if (tx_restart[i] && ready) framing_restart(i, "phy_ready rose");
       switch_point(i, p, cyc);
       tx_first[i] = cyc;
       tx_asm[i]   = '0;
@@ -643,12 +670,149 @@ class rgl_ref_model;
                         ));
       break;
     end
+    if (cont_v[i]) rise_continue(i, p, cyc);
     rgl_flit_codec::beat_to_flit(tx_asm[i], p, tx_w[i], tx_b[i]);
     tx_b[i]++;
     if (tx_b[i] < 16 / tx_w[i]) return 0;
     tx_b[i] = 0;
+    if (rise_v[i]) rise_judge(i, cyc);
     tx_flit(i, tx_asm[i], cyc, tx_first[i], tx_w[i]);
     tx_idx[i] = (tx_idx[i] + 1) % TB_FIDX_MOD;
+    return 1;
+  endfunction
+
+  // FIRST BEAT AFTER phy_ready ROSE, instance i, cycle cyc
+  function void rise_begin(int i, longint cyc);
+    longint next;
+    rise_v[i] = 1;
+    rise_at[i] = ready_low_at[i] + 1;
+    rise_beat[i] = cyc;
+    rise_told[i] = 0;
+    cont_v[i] = 0;
+    unsent_clear(i);
+    if (tx_b[i] != 0) begin
+      st_rise_cut[i][widx(tx_w[i])]++;
+      rgl_report::info($sformatf(
+                       "phy_tx of %s: phy_ready rose in cycle %0d with %0d of %0d beats of the x%0d flit begun in cycle %0d sent",
+                       inst(
+                           i
+                       ),
+                       rise_at[i],
+                       tx_b[i],
+                       16 / tx_w[i],
+                       tx_w[i],
+                       tx_first[i]
+                       ));
+      cont_v[i] = 1;
+      cont_f[i] = tx_asm[i];
+      cont_w[i] = tx_w[i];
+      cont_b[i] = tx_b[i];
+      cont_nb[i] = tx_b[i];
+      cont_first[i] = tx_first[i];
+      unsent_t1[i].push_back(tx_first[i] - TB_SHARE_LAG);
+      unsent_w[i].push_back(tx_w[i]);
+      unsent_nb[i].push_back(tx_b[i]);
+      unsent_f[i].push_back(tx_asm[i]);
+    end
+    for (next = tx_first[i] + 16 / tx_w[i]; next - TB_SHARE_LAG < rise_at[i]; next += 16 / tx_w[i])
+    begin
+      unsent_t1[i].push_back(next - TB_SHARE_LAG);
+      unsent_w[i].push_back(tx_w[i]);
+      unsent_nb[i].push_back(0);
+      unsent_f[i].push_back('0);
+    end
+    framing_restart(i, "phy_ready rose");
+  endfunction
+
+  // the beats after the rise taken as the rest of the unfinished flit; a
+  // good CRC then shows that they were
+  function void rise_continue(int i, const ref phy_vec_t p, input longint cyc);
+    flit_t g;
+    rgl_flit_codec::beat_to_flit(cont_f[i], p, cont_w[i], cont_b[i]);
+    cont_b[i]++;
+    if (cont_b[i] < 16 / cont_w[i]) return;
+    cont_v[i] = 0;
+    g = rgl_flit_codec::protect(cont_f[i]);
+    if (g[2047:1936] != cont_f[i][2047:1936]) return;
+    rise_told[i] = 1;
+    rgl_report::error($sformatf(
+                      "phy_tx of %s: beats %0d to %0d of the x%0d flit begun in cycle %0d are sent in cycles %0d to %0d, after phy_ready rose in cycle %0d; the first beat after the rise must be beat 0 of a fresh flit",
+                      inst(
+                          i
+                      ),
+                      cont_nb[i],
+                      16 / cont_w[i] - 1,
+                      cont_w[i],
+                      cont_first[i],
+                      rise_beat[i],
+                      cyc,
+                      rise_at[i]
+                      ));
+  endfunction
+
+  // the first flit framed after the rise, last beat in cycle cyc
+  function void rise_judge(int i, longint cyc);
+    flit_t g;
+    rise_v[i] = 0;
+    st_rise_checked[i]++;
+    g = rgl_flit_codec::protect(tx_asm[i]);
+    if (g[2047:1936] == tx_asm[i][2047:1936] || rise_told[i]) return;
+    rgl_report::error($sformatf(
+                      "phy_tx of %s: the beat in cycle %0d, the first after phy_ready rose in cycle %0d, is not beat 0 of a flit: the x%0d flit framed from it (last beat in cycle %0d) fails its CRC and parity%s",
+                      inst(
+                          i
+                      ),
+                      rise_beat[i],
+                      rise_at[i],
+                      tx_w[i],
+                      cyc,
+                      cont_v[i] ? $sformatf(
+                          "; beats 0 to %0d of the x%0d flit begun in cycle %0d were sent before the rise",
+                          cont_nb[i] - 1,
+                          cont_w[i],
+                          cont_first[i]
+                      ) : ""
+                      ));
+  endfunction
+
+  // The first slot unsent at a rise whose placement the new flit f fits,
+  // the payload bytes of any beats sent included; -1 if none.
+  function int unsent_find(int d, const ref flit_t f);
+    int n;
+    for (int k = 0; k < unsent_t1[d].size(); k++) begin
+      n = 16 * unsent_w[d][k] * unsent_nb[d][k];
+      if (n > `RGL_LP_BYTE) n = `RGL_LP_BYTE;
+      n = 8 * n;
+      if (((f ^ unsent_f[d][k]) & ((flit_t'(1) << n) - 1)) == 0 &&
+          plan_fits(d, f, unsent_t1[d][k], unsent_w[d][k]))
+        return k;
+    end
+    return -1;
+  endfunction
+
+  function void unsent_clear(int d);
+    unsent_t1[d].delete();
+    unsent_w[d].delete();
+    unsent_nb[d].delete();
+    unsent_f[d].delete();
+  endfunction
+
+  // the new flit f holds exactly what the placement rule puts in the slot
+  // whose first share cycle is t1 at w lanes
+  function bit plan_fits(int d, const ref flit_t f, input longint t1, input int w);
+    int pos[$];
+    bit used[TB_PAY_WORDS];
+    bit [31:0] mask;
+    rgl_lp_t lp;
+    lp = rgl_flit_codec::lp(f);
+    if (lp.count != plan(d, t1, w, pos)) return 0;
+    foreach (used[k]) used[k] = 0;
+    for (int k = 0; k < pos.size(); k++) begin
+      mask = q_pfx[d][k] ? ~(32'h1 << `RGL_PFX_POOL) : 32'hffff_ffff;
+      if ((f[32*pos[k]+:32] & mask) != (q_w[d][k] & mask)) return 0;
+      used[pos[k]] = 1;
+    end
+    for (int fw = 0; fw < TB_PAY_WORDS; fw++) if (!used[fw] && f[32*fw+:32] != 0) return 0;
     return 1;
   endfunction
 
@@ -842,7 +1006,34 @@ class rgl_ref_model;
       return;
     end
 
-    // NEW FLIT: placement rule
+    // NEW FLIT: placement rule. A new flit of a slot left unsent at a rise
+    // of phy_ready is resent with the placement of that slot.
+    if (unsent_t1[d].size() != 0) begin
+      int k;
+      bit own;
+      own = plan_fits(d, f, t1, w);
+      k = own ? 0 : unsent_find(d, f);
+      if (!own && k >= 0) begin
+        rgl_report::info($sformatf(
+                         "%s: flit seq %0d is the resend of a new x%0d flit of the slot from share cycle %0d, %0d of its beats sent before phy_ready rose",
+                         who,
+                         lp.seq,
+                         unsent_w[d][k],
+                         unsent_t1[d][k],
+                         unsent_nb[d][k]
+                         ));
+        t1 = unsent_t1[d][k];
+        w = unsent_w[d][k];
+        exp_n = plan(d, t1, w, pos);
+      end
+      if (k < 0) unsent_clear(d);
+      else for (int j = 0; j <= k; j++) begin
+        void'(unsent_t1[d].pop_front());
+        void'(unsent_w[d].pop_front());
+        void'(unsent_nb[d].pop_front());
+        void'(unsent_f[d].pop_front());
+      end
+    end
     st_tx_new[d]++;
     st_tx_new_since_reset[d]++;
     st_tx_new_width[d][widx(w)]++;

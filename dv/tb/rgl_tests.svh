@@ -117,6 +117,7 @@ class rgl_tests extends rgl_env;
       "replay_release_end": test_replay_release_end();
       "gbn_freed_dense": test_gbn_freed_dense();
       "timer_writes": test_timer_writes();
+      "short_retrain_widths": test_short_retrain_widths();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -465,4 +466,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_gbn.svh"
   `include "rgl_tests_writes.svh"
   `include "rgl_tests_timer_write.svh"
+  `include "rgl_tests_short_retrain.svh"
 endclass
