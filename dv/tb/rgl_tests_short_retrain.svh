@@ -153,6 +153,9 @@ task test_short_retrain_widths();
   end
   phy.train_cycles = 48;
 
+  // an announcement checks the flit index counted since the last rise
+  l0p_change(0, 1, "change after the last retraining");
+
   // every packet once and in order, no bad flit, no retrain request
   err_finish_traffic(200, max_cycles);
   wait_cycles(300);
