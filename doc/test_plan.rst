@@ -605,9 +605,11 @@ yet, and known means that it runs and fails for a listed known issue.
        Framing after a rise), each rise must be followed by 30 packets each
        way within 8,000 cycles, every packet arrives once and in order, the
        block asks for no retraining, and ``BAD``, ``RETRAINS``,
-       ``LINK_DOWNS`` and ``PROTOCOL_ERRORS`` read 0. It fails as not
-       reached unless ``phy_ready`` rose with a flit of each end unfinished
-       at each width of two beats or more
+       ``LINK_DOWNS`` and ``PROTOCOL_ERRORS`` read 0. A width change after
+       the last round checks, through its announcement, the flit index
+       counted from the last rise. The test fails as not reached unless
+       ``phy_ready`` rose with a flit of each end unfinished at each width
+       of two beats or more
      - known
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
