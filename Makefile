@@ -58,7 +58,7 @@ endif
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-KNOWN_FAIL ?= top-short_retrain_widths small-short_retrain_widths
+KNOWN_FAIL ?=
 export KNOWN_FAIL
 
 # MUTANTS
