@@ -45,7 +45,8 @@ TOP_TESTS ?= tb_selftest channel_selftest clean_traffic latency rx_rate \
   held_repeat_spacing held_repeat_width l0p_request_after_switch credits_exact_returns \
   reset_one_cycle_a reset_one_cycle_b bad_limit_consecutive \
   timers_across_widths timers_nak_retry timers_l0p_widths timers_l0p_switch \
-  timers_replay_widths replay_release_end gbn_freed_dense timer_writes
+  timers_replay_widths replay_release_end gbn_freed_dense timer_writes \
+  held_repeat_second_gap gbn_nak_outstanding
 TOP_SEED ?= 1
 # RAM_MACROS=1 runs the top-level tests with the RAMs tiled from the platform
 # macros and their simulation models in dv/models
@@ -140,7 +141,7 @@ TEST_FIRST_TOP = timers_l0p_switch timers_across_widths timers_l0p_widths timers
   review_mid_packet_pause retrain_beats_lost review_np_store_at_pool l0p_widths_b l0p_idle_slots \
   l0p_widths_a fec_correctable mid_flit_resend rx_rate review_hold_distance cover_flag_wait_drop \
   review_init_in_flight double_loss_gbn l0p_during_replay nak_resend_in_flight l0p_crossing \
-  reset_b_mid_traffic regs_map wrap_in_gbn cover_init_link_lost
+  reset_b_mid_traffic regs_map wrap_in_gbn cover_init_link_lost gbn_nak_outstanding
 TEST_FIRST = $(foreach c,$(addprefix unit-,$(TEST_FIRST_UNITS)) \
   $(foreach t,$(TEST_FIRST_TOP),top-$(t) small-$(t)),$(filter $(c),$(TEST_CHECKS)))
 TEST_ORDER = $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TEST_CHECKS))

@@ -594,6 +594,29 @@ yet, and known means that it runs and fails for a listed known issue.
        passed it is not made, because the specification gives no cycle for
        the event then
      - passes
+   * - held_repeat_second_gap
+     - B holds A's flits behind two gaps, the second opened below a round
+       trip after the first and kept open by losing its first resend too, so
+       the resend of the first fills it while the second is still open and
+       the commit point moves onto the second gap. ``HELD_REPEAT`` of B is 1
+       in four of twelve rounds, and 2, 5, 9, 12 and 16 (four rounds) in the
+       others, so that the move falls at another point of the interval each
+       time. The reference model's
+       held-range rule (Receiver messages) judges B's flits, and each round
+       must move the commit point onto a second gap and have a flit due to
+       carry a held range judged within 64 cycles after the move
+     - known
+   * - gbn_nak_outstanding
+     - B holds nothing (``HOLD_ROOM`` 511) when every copy of A's flit *s*
+       starts to be lost, so the first flit after it is dropped and B names
+       *s* in a go-back-N nak. A window of bad flits covers a write of
+       ``HOLD_ROOM`` 8, after which A's go-back-N fills B's hold slots
+       behind *s* (one flit among them lost once) until flits are dropped
+       for room, all within ``NAK_RETRY`` (400) of the release pointer's
+       last move. The reference model's go-back-N rule (Receiver messages)
+       judges B's naks, and each of three rounds must have four drops at B
+       while the nak of *s* is outstanding and the retry is not due
+     - known
    * - small_build
      - every top-level test on the small build (``make small-NAME``, the
        testbench built for four lanes), with flits of four beats at x4, Tx
@@ -650,6 +673,34 @@ the training (48 cycles) it arrives after ``phy_ready`` rises and puts both
 receivers out of step. ``gbn_freed_dense`` trains for 110 cycles to avoid
 it. The other tests that start retrainings this way use delays of 40
 cycles or less by default.
+
+Receiver messages
+~~~~~~~~~~~~~~~~~
+
+The reference model follows each receiver's sequence from the good flits on
+``phy_rx`` and judges the messages that the receiver sends, in every test:
+
+* While *c* is missing and *c* + 1 is held, the first flit sent at or after
+  the last held range's send cycle plus ``HELD_REPEAT`` that carries no nak
+  (and no link-init message, which goes first) must carry a held range.
+  Both held ranges must fall in one stretch in which the model has had *c*
+  missing and *c* + 1 held, and the due flit's link payload must be formed
+  at least 12 cycles after the stretch began, as the block takes an arrival
+  some cycles after its R0.
+* A go-back-N nak must not be formed while an earlier one is outstanding
+  (its number neither held nor delivered since 64 cycles before that nak
+  was formed) and the nak retry cannot have expired since. The model takes
+  an expiry as possible after any stretch of ``NAK_RETRY`` less 12 cycles
+  without a delivery, because the block moves its release pointer later
+  than the model delivers.
+
+Neither rule is judged across a reset, a link exit or entry, a write of its
+register, or a stretch the model does not follow (a receiver framing unlike
+the sender, a fall of ``phy_link_up``), and the held-range rule not across a
+fall of ``phy_ready``. A hold decision near ``HOLD_ROOM`` while no release
+the model knows of can still be running is followed on for these rules
+only, and the counters and latencies of that direction are no longer
+judged, as before. Each test prints the due flits and naks judged.
 
 Link exits
 ~~~~~~~~~~

@@ -264,6 +264,7 @@ class rgl_env;
         if (last) phy.ch[i].tx_flit = model.tx_asm[i];
       end
       // framing restarts with the first beat after phy_ready rises
+      if (!phy.ready) model.ready_low_at = n;
       if (!phy.ready) begin
         model.tx_restart[i] = 1;
         model.pend_cancel(i, n);
@@ -313,6 +314,10 @@ class rgl_env;
 
     // sinks, sources, registers
     for (int i = 0; i < 2; i++) begin
+      // writes of the timer registers that the reference model judges by
+      if (rst_drv[i] && vif[i].psel === 1'b1 && vif[i].penable === 1'b1 &&
+          vif[i].pwrite === 1'b1 && vif[i].pready === 1'b1)
+        model.reg_write(i, vif[i].paddr, vif[i].pwdata, vif[i].pstrb, n);
       snk[i].sample(n);
       foreach (snk[i].got_q[k]) model.rx_packet(1 - i, snk[i].got_q[k], n);
       src[i].sample(n, link_quiet());
@@ -576,6 +581,12 @@ class rgl_env;
     $display("SUMMARY credit updates received by A %0d, B %0d; credit charges checked A %0d, B %0d",
              model.st_credit_updates[0], model.st_credit_updates[1], model.st_credit_checks[0],
              model.st_credit_checks[1]);
+    $display(
+        "SUMMARY receiver messages of A, B: due held ranges judged %0d, %0d (%0d, %0d after c moved onto a second gap), missed %0d, %0d; go-back-N naks judged against an earlier one %0d, %0d, early %0d, %0d; moves of c onto a second gap A to B %0d, B to A %0d",
+        model.st_hr_judged[0], model.st_hr_judged[1], model.st_hr_jump_judged[0],
+        model.st_hr_jump_judged[1], model.st_hr_missed[0], model.st_hr_missed[1],
+        model.st_gbn_judged[0], model.st_gbn_judged[1], model.st_gbn_early[0],
+        model.st_gbn_early[1], model.st_rx_jumps[0], model.st_rx_jumps[1]);
     $display(
         "SUMMARY cycles %0d, channel delay %0d, PHY trainings %0d, aborts on m_rx %0d/%0d, errors %0d",
         now, phy.ch[0].delay, phy.trainings, model.st_aborts[0], model.st_aborts[1],

@@ -72,6 +72,8 @@ class rgl_ref_model;
   // RECEIVE
   int rx_exp_seq[2];
   bit rx_unsync[2];  // sequence lost track of until re-init
+  bit rx_loose[2];  // followed for the receiver's messages only, from a hold
+                    // decision near HOLD_ROOM on, until re-init
   // The far receiver of direction d may frame its flits differently from
   // the transmitter (a lost L0p echo), so the acknowledgements they carry
   // may never reach the sender of direction 1 - d: its NOPs and resends are
@@ -96,6 +98,10 @@ class rgl_ref_model;
   // (rx_latency).
   localparam int RELEASE_MARGIN = 6;
   localparam int RELEASE_CYCLES = 16 / TB_LANES;  // per flit at the slower rate
+  // A release the model knows of is over, at any rate the block may keep,
+  // this many cycles after its end at the full rate. The free-slot count is
+  // then the model's, and hold decisions near HOLD_ROOM are followed.
+  localparam int RELEASE_SLACK = HOLD_SLOTS * RELEASE_CYCLES + 64;
   bit [1887:0] fi_pay[2][TB_SEQ_MOD];
   bit [5:0] fi_count[2][TB_SEQ_MOD];
   bit fi_sent[2][TB_SEQ_MOD];
@@ -257,8 +263,54 @@ class rgl_ref_model;
   int st_ack_lag_n[2];
   int st_ack_lag_max[2];
 
+  // RECEIVER MESSAGE RULES, judged on the flits each instance sends for the
+  // direction it receives (Replay and sequencing, Receiver; Timers):
+  // * while c is missing and c + 1 is held, the first flit sent at or after
+  //   the last held range's send cycle plus HELD_REPEAT that carries no nak
+  //   (nor the link-init message, which goes first) carries a held range;
+  // * no go-back-N nak is formed while an earlier one is outstanding (its
+  //   number neither held nor delivered) and the nak retry cannot have
+  //   expired since it was formed.
+  // The model takes an arrival in its R0 and the block later, so a state is
+  // judged only once it has lasted MSG_SETTLE cycles before the link payload
+  // in question was formed. A retry expiry is taken as possible after any
+  // stretch of NAK_RETRY - MSG_SETTLE cycles in which the model delivered
+  // nothing, as the block moves its release pointer later than the model.
+  // Pairs across a reset, a link exit or entry, a fall of phy_ready (held
+  // ranges only), a write of the register concerned, or a stretch the model
+  // does not follow (lost framing, hold decisions near HOLD_ROOM) are not
+  // judged.
+  localparam int MSG_SETTLE = 12;
+  int held_repeat[2] = '{`RGL_DEF_HELD_REPEAT, `RGL_DEF_HELD_REPEAT};  // by instance
+  longint hr_write_at[2] = '{-1, -1};
+  int nak_retry[2] = '{`RGL_DEF_NAK_RETRY, `RGL_DEF_NAK_RETRY};
+  int nak_retry_prev[2] = '{`RGL_DEF_NAK_RETRY, `RGL_DEF_NAK_RETRY};
+  longint nr_write_at[2] = '{-1, -1};
+  longint ready_low_at = -1;  // last cycle with phy_ready low
+  int msg_epoch;  // moves at every reset, link exit and entry
+  longint hr_since[2] = '{-1, -1};  // by direction: c missing and c + 1 held since
+  longint hr_jump_at[2] = '{-1, -1};  // by direction: last move of c onto a second gap
+  longint held_sent[2] = '{-1, -1};  // by instance: last held range sent
+  int held_epoch[2];
+  longint hr_reported[2] = '{-1, -1};
+  longint got_at[2][TB_SEQ_MOD];  // by direction: R0 that held or delivered the number
+  longint del_cyc[2][$];  // by direction: cycles with a delivery in the model
+  bit gbn_v[2];  // by instance: last go-back-N nak sent
+  int gbn_num[2];
+  longint gbn_formed[2];
+  int gbn_epoch[2];
+  int st_hr_judged[2];  // by instance: due flits judged
+  int st_hr_jump_judged[2];  // of them within 64 cycles after a move onto a second gap
+  int st_hr_missed[2];
+  int st_gbn_judged[2];  // go-back-N naks judged against an outstanding one
+  int st_gbn_early[2];
+  int st_rx_jumps[2];  // by direction: moves of c onto a second gap
+  int st_gbn_drops[2];  // by direction: drops while a go-back-N nak is outstanding
+  bit msg_trace;  // +msg_trace: every receiver message and move of c onto a second gap
+
   function new();
     rgl_flit_codec::setup();
+    msg_trace = $test$plusargs("msg_trace");
     for (int d = 0; d < 2; d++) begin
       txp[d] = new($sformatf("s_tx of %s", d ? "B" : "A"), d, 0);
       tx_state[d] = TXS_RESET;
@@ -371,6 +423,10 @@ class rgl_ref_model;
     echo_v[i] = 0;
     txp[i].reset();
     tx_state[i] = TXS_RESET;
+    msg_epoch++;
+    msg_regs_reset(i);
+    gbn_v[i] = 0;
+    held_sent[i] = -1;
     st_tx_new_since_reset[i] = 0;
     st_tx_resend_since_reset[i] = 0;
     st_rx_payload_since_reset[1-i] = 0;
@@ -386,6 +442,7 @@ class rgl_ref_model;
   function void begin_exit(int d, longint lo, longint e, string why);
     st_link_downs[d]++;
     tx_session[d]++;
+    msg_epoch++;
     left_active_at[d] = e;
     exit_pend[d] = 1;
     exit_at[d] = e;
@@ -475,6 +532,7 @@ class rgl_ref_model;
     rx_exp_seq[1-d] = 0;
     rx_cut[1-d] = 0;
     rx_unsync[1-d] = 0;
+    rx_loose[1-d] = 0;
     last_delivered[1-d] = null;
     last_resend_seq[d] = -1;
     for (int k = 0; k < TB_SEQ_MOD; k++) begin
@@ -483,6 +541,9 @@ class rgl_ref_model;
     end
     rx_held_n[d] = 0;
     rx_release_until[d] = -1;
+    hr_since[0] = -1;
+    hr_since[1] = -1;
+    msg_epoch++;
     tx_oldest[d] = 0;
     for (int k = 0; k < TB_SEQ_MOD; k++) tx_acked_at[d][k] = -1;
     if (seen_init[d]) recovering[d] = 0;
@@ -785,6 +846,7 @@ class rgl_ref_model;
     last_formed[d] = formed;
     if (!exit_pend[d]) check_update(d, lp.msg, formed, who);
     tx_l0p(d, lp, cyc, w);
+    msg_rules(d, lp, formed, cyc, who);
     if (lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK) begin
       st_tx_naks[d]++;
       if (lp.msg[`RGL_NAK_GBN]) st_tx_gbn_naks[d]++;
@@ -1045,6 +1107,11 @@ class rgl_ref_model;
     else st_nop_window_full[d]++;
   endfunction
 
+  // the receive sequence of direction d is not followed for the counters
+  function bit rx_lost(int d);
+    return rx_unsync[d] || rx_loose[d];
+  endfunction
+
   function bit lp_blind(int x);
     return lp_unseen[x] || rgl_report::now <= lp_unseen_until[x];
   endfunction
@@ -1163,6 +1230,176 @@ class rgl_ref_model;
     return s;
   endfunction
 
+  // REGISTER WRITES SEEN ON APB, instance i, cycle cyc
+  function void reg_write(int i, bit [11:0] addr, bit [31:0] data, bit [3:0] strb, longint cyc);
+    bit [15:0] v;
+    if (addr[11:2] == `RGL_REG_HELD_REPEAT >> 2 && strb[0]) begin
+      held_repeat[i] = data[7:0];
+      hr_write_at[i] = cyc;
+    end
+    if (addr[11:2] == `RGL_REG_HOLD_ROOM >> 2 && strb[1:0] != 0) begin
+      v = 16'(hold_room[i]);
+      if (strb[0]) v[7:0] = data[7:0];
+      if (strb[1]) v[8] = data[8];
+      hold_room[i] = v[8:0];
+    end
+    if (addr[11:2] == `RGL_REG_NAK_RETRY >> 2 && strb[1:0] != 0) begin
+      v = 16'(nak_retry[i]);
+      if (strb[0]) v[7:0] = data[7:0];
+      if (strb[1]) v[15:8] = data[15:8];
+      nak_retry_prev[i] = nak_retry[i];
+      nak_retry[i] = v;
+      nr_write_at[i] = cyc;
+    end
+  endfunction
+
+  function void msg_regs_reset(int i);
+    hold_room[i] = `RGL_DEF_HOLD_ROOM;
+    held_repeat[i] = `RGL_DEF_HELD_REPEAT;
+    nak_retry[i] = `RGL_DEF_NAK_RETRY;
+    nak_retry_prev[i] = `RGL_DEF_NAK_RETRY;
+    hr_write_at[i] = rgl_report::now;
+    nr_write_at[i] = rgl_report::now;
+  endfunction
+
+  // c missing and c + 1 held in direction d, after the arrivals up to cyc
+  function void hr_track(int d, longint cyc);
+    bit on;
+    on = !rx_unsync[d] && !rx_cut[d] && rx_held[d][(rx_exp_seq[d]+1)%TB_SEQ_MOD];
+    if (!on) hr_since[d] = -1;
+    else if (hr_since[d] < 0) hr_since[d] = cyc;
+  endfunction
+
+  // both ends active and followed by the model for direction d
+  function bit msg_followed(int i, int d, longint c);
+    return is_active(i, c) && !exit_pend[i] && tx_state[d] == TXS_ACTIVE && !exit_pend[d] &&
+        !recovering[0] && !recovering[1] && !lp_blind(d) && !rx_unsync[d] && !rx_cut[d];
+  endfunction
+
+  // a nak retry expiry of the receiver of d may fall in (from, to]: a stretch
+  // of n - MSG_SETTLE cycles without a delivery in the model that ends after
+  // from - MSG_SETTLE and starts by to - n + MSG_SETTLE
+  function bit retry_possible(int d, longint from, longint to, int n, output longint last);
+    longint b;
+    last = -1;
+    b = NEVER;
+    for (int k = del_cyc[d].size() - 1; k >= 0; k--) begin
+      longint a;
+      a = del_cyc[d][k];
+      if (a > to) begin
+        b = a;
+        continue;
+      end
+      if (last < 0) last = a;
+      if (a + n - MSG_SETTLE <= to && b + MSG_SETTLE > from && b - a >= n - 2 * MSG_SETTLE)
+        return 1;
+      if (a + MSG_SETTLE <= from) return 0;
+      b = a;
+    end
+    // no delivery recorded before: the count may have run from any earlier cycle
+    return 1;
+  endfunction
+
+  // a drop in direction d while the receiver's go-back-N nak is outstanding
+  // and a nak it formed for the drop would be judged early
+  function void gbn_drop(int d, longint cyc);
+    int i;
+    longint last;
+    i = 1 - d;
+    if (gbn_v[i] && gbn_epoch[i] == msg_epoch && got_at[d][gbn_num[i]] < gbn_formed[i] - 64 &&
+        nak_retry[i] > 2 * MSG_SETTLE &&
+        !retry_possible(d, gbn_formed[i], cyc + 2 * MSG_SETTLE, nak_retry[i], last))
+      st_gbn_drops[d]++;
+  endfunction
+
+  // a non-init flit of instance i for direction d = 1 - i, link payload
+  // formed in f, last beat in cyc
+  function void msg_rules(int i, const ref rgl_lp_t lp, input longint f, input longint cyc,
+                          input string who);
+    int d, hr, n;
+    bit held, nak, first;
+    longint t0, last;
+    d = 1 - i;
+    held = lp.msg[`RGL_MSG_KIND] == `RGL_KIND_HELD;
+    nak = lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK;
+    first = lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_INIT;
+
+    if (msg_trace)
+      $display("TRACE %s sent %0d formed %0d ack %0d message %h, c %0d since %0d", who, cyc, f,
+               lp.ack, lp.msg, rx_exp_seq[d], hr_since[d]);
+    // HELD-RANGE REPEAT
+    t0 = held_sent[i];
+    hr = held_repeat[i];
+    if (held) begin
+      held_sent[i]  = cyc;
+      held_epoch[i] = msg_epoch;
+    end else if (!nak && !first && t0 >= 0 && hr > 0 && cyc >= t0 + hr && hr_reported[i] != t0 &&
+                 held_epoch[i] == msg_epoch && hr_write_at[i] + 4 < t0 && ready_low_at < t0 &&
+                 hr_since[d] >= 0 && hr_since[d] <= t0 && hr_since[d] + MSG_SETTLE <= f &&
+                 msg_followed(i, d, f)) begin
+      st_hr_judged[i]++;
+      if (hr_jump_at[d] >= 0 && f - hr_jump_at[d] <= 64) st_hr_jump_judged[i]++;
+      hr_reported[i] = t0;
+      st_hr_missed[i]++;
+      rgl_report::error($sformatf(
+                        "%s: flit sent in cycle %0d (link payload formed in cycle %0d, message %h, acknowledgement %0d) carries no held range; expected one, as the last was sent in cycle %0d with HELD_REPEAT %0d and the receiver has had %0d missing and %0d held since cycle %0d%s",
+                        who,
+                        cyc,
+                        f,
+                        lp.msg,
+                        lp.ack,
+                        t0,
+                        hr,
+                        rx_exp_seq[d],
+                        (rx_exp_seq[d] + 1) % TB_SEQ_MOD,
+                        hr_since[d],
+                        hr_jump_at[d] >= 0 && f - hr_jump_at[d] <= 64 ? $sformatf(
+                            " (c moved onto this gap in cycle %0d)", hr_jump_at[d]) : ""
+                        ));
+    end
+    // a held range in time counts as judged once its due flit is reached
+    if (held && t0 >= 0 && hr > 0 && cyc >= t0 + hr && held_epoch[i] == msg_epoch &&
+        hr_write_at[i] + 4 < t0 && ready_low_at < t0 && hr_since[d] >= 0 && hr_since[d] <= t0 &&
+        hr_since[d] + MSG_SETTLE <= f && msg_followed(i, d, f)) begin
+      st_hr_judged[i]++;
+      if (hr_jump_at[d] >= 0 && f - hr_jump_at[d] <= 64) st_hr_jump_judged[i]++;
+    end
+
+    // GO-BACK-N NAK WHILE ONE IS OUTSTANDING
+    if (!nak || !lp.msg[`RGL_NAK_GBN]) return;
+    if (gbn_v[i] && gbn_epoch[i] == msg_epoch && msg_followed(i, d, f)) begin
+      n = nak_retry[i];
+      if (nr_write_at[i] >= gbn_formed[i] - 65536 - MSG_SETTLE && nak_retry_prev[i] < n)
+        n = nak_retry_prev[i];
+      if (n > 2 * MSG_SETTLE) begin
+        bit outstanding, due;
+        outstanding = got_at[d][gbn_num[i]] < gbn_formed[i] - 64;
+        due = retry_possible(d, gbn_formed[i], f, n, last);
+        st_gbn_judged[i]++;
+        if (outstanding && !due) begin
+          st_gbn_early[i]++;
+          rgl_report::error($sformatf(
+                            "%s: go-back-N nak of %0d sent in cycle %0d (link payload formed in cycle %0d) while the go-back-N nak of %0d, formed in cycle %0d, is outstanding; expected none, as %0d is neither held nor delivered and the nak retry cannot have expired (NAK_RETRY %0d, the model's last delivery in cycle %0d, commit point %0d)",
+                            who,
+                            lp.msg[`RGL_NAK_SEQ],
+                            cyc,
+                            f,
+                            gbn_num[i],
+                            gbn_formed[i],
+                            gbn_num[i],
+                            n,
+                            last,
+                            rx_exp_seq[d]
+                            ));
+        end
+      end
+    end
+    gbn_v[i] = 1;
+    gbn_num[i] = lp.msg[`RGL_NAK_SEQ];
+    gbn_formed[i] = f;
+    gbn_epoch[i] = msg_followed(i, d, f) ? msg_epoch : -1;
+  endfunction
+
   // BEAT ARRIVING ON phy_rx, direction d, sent as beat b at w lanes
   function void rx_beat_in(int d, const ref phy_vec_t p, input int w, input int b,
                            input longint cyc);
@@ -1228,6 +1465,7 @@ class rgl_ref_model;
           $sformatf(
           "phy_rx of %s: flit seq %0d arrived, expected %0d", inst(r), lp.seq, rx_exp_seq[d]));
     rx_sequence(d, lp.seq, ncorr != 0, cyc);
+    hr_track(d, cyc);
   endfunction
 
   // RECEIVE SEQUENCER of the specification, for one good payload flit
@@ -1251,6 +1489,13 @@ class rgl_ref_model;
         st_rx_released[d]++;
         k++;
       end
+      if (k > 0 && rx_held[d][(rx_exp_seq[d]+1)%TB_SEQ_MOD]) begin
+        st_rx_jumps[d]++;
+        hr_jump_at[d] = cyc;
+        if (msg_trace)
+          $display("TRACE phy_rx of %s: %0d fills a gap, c moves onto %0d in cycle %0d", inst(1 - d),
+                   s, rx_exp_seq[d], cyc);
+      end
       // end of the release backlog at one flit per cycle
       if (k > 0 || !on_arrival)
         rx_release_until[d] = (rx_release_until[d] > cyc ? rx_release_until[d] : cyc) +
@@ -1263,35 +1508,48 @@ class rgl_ref_model;
     end
     if (dst >= HOLD_SLOTS) begin
       st_rx_drop_new[d]++;
+      gbn_drop(d, cyc);
       return;
     end
     hi_dist = rx_held_n[d] ? (rx_hi[d] - rx_exp_seq[d] + TB_SEQ_MOD) % TB_SEQ_MOD : 0;
     fills = rx_held_n[d] != 0 && dst < hi_dist;
     free = HOLD_SLOTS - rx_held_n[d];
     if (!fills && free < hold_room[1-d] + 4 && free >= hold_room[1-d] - 4) begin
-      // the block's free count may lag the model's by releases in progress
-      rgl_report::info($sformatf(
-                       "phy_rx of %s: %0d hold slots free near HOLD_ROOM %0d, replay no longer followed flit by flit",
-                       inst(
-                           1 - d
-                       ),
-                       free,
-                       hold_room[1-d]
-                       ));
-      rx_unsync[d] = 1;
-      return;
+      // The block's free count may lag the model's by releases in progress.
+      // With none in progress the decision is followed on, but only for the
+      // receiver's messages: the counters and latencies stay unjudged.
+      if (cyc <= rx_release_until[d] + RELEASE_SLACK) rx_unsync[d] = 1;
+      if (rx_unsync[d] || !rx_loose[d])
+        rgl_report::info($sformatf(
+                         "phy_rx of %s: %0d hold slots free near HOLD_ROOM %0d, replay no longer followed flit by flit%s",
+                         inst(
+                             1 - d
+                         ),
+                         free,
+                         hold_room[1-d],
+                         rx_unsync[d] ? "" : " for the counters and latencies"
+                         ));
+      rx_loose[d] = 1;
+      if (rx_unsync[d]) return;
     end
     if (fills || free >= hold_room[1-d]) begin
       rx_held[d][s] = 1;
       rx_held_n[d]++;
       st_rx_held[d]++;
+      got_at[d][s] = cyc;
       if (!fills) rx_hi[d] = s;
-    end else st_rx_drop_new[d]++;
+    end else begin
+      st_rx_drop_new[d]++;
+      gbn_drop(d, cyc);
+    end
   endfunction
 
   function void rx_deliver(int d, int s, longint cyc, bit on_arrival, bit corrected);
     rx_recent[d].push_back(cyc);
     if (rx_recent[d].size() > 4 * LINK_CUT_MARGIN) void'(rx_recent[d].pop_front());
+    got_at[d][s] = cyc;
+    if (del_cyc[d].size() == 0 || del_cyc[d][del_cyc[d].size()-1] != cyc) del_cyc[d].push_back(cyc);
+    while (del_cyc[d].size() > 1 && del_cyc[d][0] < cyc - 140000) void'(del_cyc[d].pop_front());
     rx_exp_seq[d] = (rx_exp_seq[d] + 1) % TB_SEQ_MOD;
     st_rx_payload[d]++;
     st_rx_payload_since_reset[d]++;
@@ -1299,7 +1557,7 @@ class rgl_ref_model;
     rx_corr[d][s] = corrected;
     rx_maybe_released[d][s] = !on_arrival;
     if (on_arrival) st_rx_on_arrival[d]++;
-    if (on_arrival && fi_body[d][s] && fi_pkt[d][s] != null) begin
+    if (on_arrival && !rx_loose[d] && fi_body[d][s] && fi_pkt[d][s] != null) begin
       if (corrected) st_rx_corr_eligible[d]++;
       fi_pkt[d][s].chk_off.push_back(fi_off[d][s]);
       fi_pkt[d][s].chk_r0.push_back(cyc);

@@ -117,6 +117,8 @@ class rgl_tests extends rgl_env;
       "replay_release_end": test_replay_release_end();
       "gbn_freed_dense": test_gbn_freed_dense();
       "timer_writes": test_timer_writes();
+      "held_repeat_second_gap": test_held_repeat_second_gap();
+      "gbn_nak_outstanding": test_gbn_nak_outstanding();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -465,4 +467,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_gbn.svh"
   `include "rgl_tests_writes.svh"
   `include "rgl_tests_timer_write.svh"
+  `include "rgl_tests_seq_msgs.svh"
 endclass

@@ -125,7 +125,7 @@ task err_end_checks(bit no_retrain = 1);
     // drained, so every new flit of the direction was delivered once
     err_expect_eq(i, `RGL_CNT_RX_FLITS, "RX_FLITS (new flits sent)",
                   model.st_tx_new_since_reset[d]);
-    if (!model.rx_unsync[d]) begin
+    if (!model.rx_lost(d)) begin
       err_expect_eq(i, `RGL_CNT_RX_FLITS, "RX_FLITS", model.st_rx_payload_since_reset[d]);
       err_expect_eq(i, `RGL_CNT_DUPLICATES, "DUPLICATES", model.st_rx_dup[d]);
       err_expect_ge(i, `RGL_CNT_HELD, "HELD", model.st_rx_held[d]);
@@ -138,7 +138,7 @@ task err_end_checks(bit no_retrain = 1);
                        ));
     // every flit sent was delivered once
     err_expect(
-        model.st_rx_payload_since_reset[d] == model.st_tx_new_since_reset[d] || model.rx_unsync[d],
+        model.st_rx_payload_since_reset[d] == model.st_tx_new_since_reset[d] || model.rx_lost(d),
         $sformatf(
         "direction %0d: %0d flits delivered in the model's receive sequence, %0d new flits sent",
         d,

@@ -404,7 +404,7 @@ task rg_close_window(int i, string what);
       end
       if (has[k]) begin
         if ((k == `RGL_CNT_RX_FLITS || k == `RGL_CNT_DUPLICATES || k == `RGL_CNT_HELD) &&
-            model.rx_unsync[1-i]) begin
+            model.rx_lost(1 - i)) begin
           rgl_report::error($sformatf(
                             "%s: %s: the model lost the receive sequence, %s cannot be compared",
                             who,
