@@ -601,7 +601,9 @@ yet, and known means that it runs and fails for a listed known issue.
        the commit point moves onto the second gap. ``HELD_REPEAT`` of B is 1
        in four of twelve rounds, and 2, 5, 9, 12 and 16 (four rounds) in the
        others, so that the move falls at another point of the interval each
-       time. The reference model's
+       time. A retraining before each round adds the round number modulo 4
+       to the delay from A to B, so that on the small build the move falls
+       in each cycle of B's flit period. The reference model's
        held-range rule (Receiver messages) judges B's flits, and each round
        must move the commit point onto a second gap and have a flit due to
        carry a held range judged within 64 cycles after the move

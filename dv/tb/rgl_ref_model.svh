@@ -72,6 +72,13 @@ class rgl_ref_model;
   // RECEIVE
   int rx_exp_seq[2];
   bit rx_unsync[2];  // sequence lost track of until re-init
+  // The model releases held flits at once, so its release pointer leads the
+  // block's while a release may still run, and a flit the model holds can be
+  // one that the block drops by distance. Receiver messages are then not
+  // judged until the two agree again: nothing held, no release running and
+  // an acknowledgement from the block equal to the model's commit point.
+  bit rx_msg_lost[2];
+  int rx_rel_from[2];  // commit point before the oldest release that may still run
   bit rx_loose[2];  // followed for the receiver's messages only, from a hold
                     // decision near HOLD_ROOM on, until re-init
   // The far receiver of direction d may frame its flits differently from
@@ -533,6 +540,8 @@ class rgl_ref_model;
     rx_cut[1-d] = 0;
     rx_unsync[1-d] = 0;
     rx_loose[1-d] = 0;
+    rx_msg_lost[1-d] = 0;
+    rx_rel_from[1-d] = 0;
     last_delivered[1-d] = null;
     last_resend_seq[d] = -1;
     for (int k = 0; k < TB_SEQ_MOD; k++) begin
@@ -1273,7 +1282,8 @@ class rgl_ref_model;
   // both ends active and followed by the model for direction d
   function bit msg_followed(int i, int d, longint c);
     return is_active(i, c) && !exit_pend[i] && tx_state[d] == TXS_ACTIVE && !exit_pend[d] &&
-        !recovering[0] && !recovering[1] && !lp_blind(d) && !rx_unsync[d] && !rx_cut[d];
+        !recovering[0] && !recovering[1] && !lp_blind(d) && !rx_unsync[d] && !rx_cut[d] &&
+        !rx_msg_lost[d];
   endfunction
 
   // a nak retry expiry of the receiver of d may fall in (from, to]: a stretch
@@ -1324,6 +1334,13 @@ class rgl_ref_model;
     nak = lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK;
     first = lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_INIT;
 
+    if (rx_msg_lost[d] && rx_held_n[d] == 0 && f > rx_release_until[d] + RELEASE_SLACK &&
+        lp.ack == 10'(rx_exp_seq[d])) begin
+      rx_msg_lost[d] = 0;
+      hr_since[d] = -1;
+      gbn_epoch[i] = -1;
+      held_epoch[i] = -1;
+    end
     if (msg_trace)
       $display("TRACE %s sent %0d formed %0d ack %0d message %h, c %0d since %0d", who, cyc, f,
                lp.ack, lp.msg, rx_exp_seq[d], hr_since[d]);
@@ -1476,6 +1493,7 @@ class rgl_ref_model;
     if (dst < `RGL_SEQ_HALF && (s - rx_last_seq[d] + TB_SEQ_MOD) % TB_SEQ_MOD < `RGL_SEQ_HALF)
       rx_last_seq[d] = s;
     if (dst == 0) begin
+      if (cyc > rx_release_until[d] + RELEASE_SLACK) rx_rel_from[d] = rx_exp_seq[d];
       on_arrival = rx_held_n[d] == 0 && cyc > rx_release_until[d] + RELEASE_MARGIN;
       // for the HELD counter: an expected flit that goes to its hold slot
       if (rx_held_n[d] != 0) st_rx_slot_sure[d]++;
@@ -1510,6 +1528,18 @@ class rgl_ref_model;
       st_rx_drop_new[d]++;
       gbn_drop(d, cyc);
       return;
+    end
+    if (!rx_msg_lost[d] && cyc <= rx_release_until[d] + RELEASE_SLACK &&
+        (s - rx_rel_from[d] + TB_SEQ_MOD) % TB_SEQ_MOD >= HOLD_SLOTS) begin
+      rx_msg_lost[d] = 1;
+      rgl_report::info($sformatf(
+                       "phy_rx of %s: flit %0d may be past the hold slots from a release pointer still at %0d, receiver messages not judged until the two agree",
+                       inst(
+                           1 - d
+                       ),
+                       s,
+                       rx_rel_from[d]
+                       ));
     end
     hi_dist = rx_held_n[d] ? (rx_hi[d] - rx_exp_seq[d] + TB_SEQ_MOD) % TB_SEQ_MOD : 0;
     fills = rx_held_n[d] != 0 && dst < hi_dist;

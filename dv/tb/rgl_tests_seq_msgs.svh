@@ -24,22 +24,39 @@ endfunction
 // moves onto the second one while c + 1 stays held. Every flit that B sends
 // from the last held range's send cycle plus HELD_REPEAT on, if it carries no
 // nak, must carry a held range, in the flits right after the move as
-// anywhere else. HELD_REPEAT of B is 1 in four rounds, where that is every
-// flit without a nak, and 2, 5, 9, 12 and 16 (four rounds) in the others,
-// where the move falls at another point of the interval each time. Each
+// anywhere else. HELD_REPEAT of B is 1 in the first four rounds, where that
+// is every flit without a nak, and 2, 5, 9, 12 and 16 (four rounds) in the
+// others, where the move falls at another point of the interval each time.
+// A software retraining before each round sets the delay from A to B to the
+// base delay plus the round number modulo 4, so that on the small build the
+// move falls in each cycle of B's flit period in turn. Each
 // round must move the commit point onto a second gap and have a due flit
 // judged within 64 cycles after the move.
 task test_held_repeat_second_gap();
-  int values[$], g, s, j0, k0, jumps, judged;
+  int values[$], g, s, j0, k0, jumps, judged, delay;
   longint deadline;
-  values = '{1, 1, 2, 1, 5, 1, 16, 12, 16, 9, 16, 16};
+  values = '{1, 1, 1, 1, 2, 5, 16, 12, 16, 9, 16, 16};
   g = TB_SMALL ? 5 : 19;
-  err_bring_up(xt_plusarg_int("delay", 20), 3101);
+  delay = xt_plusarg_int("delay", 20);
+  err_bring_up(delay, 3101);
   err_saturate(8, 256);
   wait_cycles(300);
   jumps = 0;
   judged = 0;
   foreach (values[v]) begin
+    // a retraining sets the delay from A to B for the round
+    if (v > 0) begin
+      src[0].enable = 0;
+      src[1].enable = 0;
+      phy.ch[0].next_delay = delay + v % 4;
+      write_reg(0, `RGL_REG_CONTROL, 1);
+      deadline = now + 200;
+      while (phy.ready && now < deadline) wait_cycles(1);
+      wait_link(4000 * HD_BPF, $sformatf("the retraining before round %0d", v));
+      src[0].enable = 1;
+      src[1].enable = 1;
+      wait_cycles(200);
+    end
     write_reg(1, `RGL_REG_HELD_REPEAT, values[v]);
     wait_cycles(50);
     s  = (model.tx_next_seq[0] + 20) % TB_SEQ_MOD;
@@ -74,7 +91,7 @@ task test_held_repeat_second_gap();
   end
   write_reg(1, `RGL_REG_HELD_REPEAT, `RGL_DEF_HELD_REPEAT);
   err_finish_traffic(100, max_cycles);
-  err_end_checks();
+  err_end_checks(0);
   $display(
       "RESULT second gap: %0d of %0d rounds moved B's commit point onto a second gap, %0d had a due flit judged after it (%0d in all, %0d held ranges missed)",
       jumps, values.size(), judged, model.st_hr_jump_judged[1], model.st_hr_missed[1]);
