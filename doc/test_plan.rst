@@ -699,10 +699,19 @@ The reference model follows each receiver's sequence from the good flits on
 Neither rule is judged across a reset, a link exit or entry, a write of its
 register, or a stretch the model does not follow (a receiver framing unlike
 the sender, a fall of ``phy_link_up``), and the held-range rule not across a
-fall of ``phy_ready``. A hold decision near ``HOLD_ROOM`` while no release
-the model knows of can still be running is followed on for these rules
-only, and the counters and latencies of that direction are no longer
-judged, as before. Each test prints the due flits and naks judged.
+fall of ``phy_ready``. The model releases held flits at once, so while a
+release may still run it can hold a flit that the block drops by distance
+from its lagging release pointer. The block's pointer is taken to trail the
+model's by at most twice the backlog that the model estimates at the full
+release rate, plus 16 flits. From an arrival that could be past the hold
+slots by that bound, neither rule is judged until the block's
+acknowledgement equals the model's commit point with nothing held and no
+release running. A hold decision near
+``HOLD_ROOM`` while no release the model knows of can still be running is
+followed on for these rules only, and the counters and latencies of that
+direction are no longer judged, as before. Each test prints the due flits
+and naks judged, and ``+msg_trace`` prints every message the receivers
+send.
 
 Link exits
 ~~~~~~~~~~

@@ -74,11 +74,14 @@ class rgl_ref_model;
   bit rx_unsync[2];  // sequence lost track of until re-init
   // The model releases held flits at once, so its release pointer leads the
   // block's while a release may still run, and a flit the model holds can be
-  // one that the block drops by distance. Receiver messages are then not
-  // judged until the two agree again: nothing held, no release running and
-  // an acknowledgement from the block equal to the model's commit point.
+  // one that the block drops by distance. The block's pointer is taken to
+  // trail the model's by at most twice the backlog the model estimates at
+  // the full rate, plus REL_LAG_MARGIN flits. From an arrival that could be
+  // past the hold slots by that bound, receiver messages are not judged
+  // until the two agree again: nothing held, no release running and an
+  // acknowledgement from the block equal to the model's commit point.
+  localparam int REL_LAG_MARGIN = 16;
   bit rx_msg_lost[2];
-  int rx_rel_from[2];  // commit point before the oldest release that may still run
   bit rx_loose[2];  // followed for the receiver's messages only, from a hold
                     // decision near HOLD_ROOM on, until re-init
   // The far receiver of direction d may frame its flits differently from
@@ -541,7 +544,6 @@ class rgl_ref_model;
     rx_unsync[1-d] = 0;
     rx_loose[1-d] = 0;
     rx_msg_lost[1-d] = 0;
-    rx_rel_from[1-d] = 0;
     last_delivered[1-d] = null;
     last_resend_seq[d] = -1;
     for (int k = 0; k < TB_SEQ_MOD; k++) begin
@@ -1334,7 +1336,8 @@ class rgl_ref_model;
     nak = lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_NAK;
     first = lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL && lp.msg[`RGL_MSG_SUB] == `RGL_SUB_INIT;
 
-    if (rx_msg_lost[d] && rx_held_n[d] == 0 && f > rx_release_until[d] + RELEASE_SLACK &&
+    if (rx_msg_lost[d] && rx_held_n[d] == 0 &&
+        f > rx_release_until[d] + RELEASE_MARGIN + REL_LAG_MARGIN * RELEASE_CYCLES &&
         lp.ack == 10'(rx_exp_seq[d])) begin
       rx_msg_lost[d] = 0;
       hr_since[d] = -1;
@@ -1493,7 +1496,6 @@ class rgl_ref_model;
     if (dst < `RGL_SEQ_HALF && (s - rx_last_seq[d] + TB_SEQ_MOD) % TB_SEQ_MOD < `RGL_SEQ_HALF)
       rx_last_seq[d] = s;
     if (dst == 0) begin
-      if (cyc > rx_release_until[d] + RELEASE_SLACK) rx_rel_from[d] = rx_exp_seq[d];
       on_arrival = rx_held_n[d] == 0 && cyc > rx_release_until[d] + RELEASE_MARGIN;
       // for the HELD counter: an expected flit that goes to its hold slot
       if (rx_held_n[d] != 0) st_rx_slot_sure[d]++;
@@ -1529,17 +1531,22 @@ class rgl_ref_model;
       gbn_drop(d, cyc);
       return;
     end
-    if (!rx_msg_lost[d] && cyc <= rx_release_until[d] + RELEASE_SLACK &&
-        (s - rx_rel_from[d] + TB_SEQ_MOD) % TB_SEQ_MOD >= HOLD_SLOTS) begin
-      rx_msg_lost[d] = 1;
-      rgl_report::info($sformatf(
-                       "phy_rx of %s: flit %0d may be past the hold slots from a release pointer still at %0d, receiver messages not judged until the two agree",
-                       inst(
-                           1 - d
-                       ),
-                       s,
-                       rx_rel_from[d]
-                       ));
+    if (!rx_msg_lost[d] && cyc <= rx_release_until[d] + RELEASE_SLACK) begin
+      int lag;
+      lag = rx_release_until[d] + RELEASE_MARGIN > cyc ?
+          int'((rx_release_until[d] + RELEASE_MARGIN - cyc) / RELEASE_CYCLES) : 0;
+      if (dst + 2 * lag + REL_LAG_MARGIN >= HOLD_SLOTS) begin
+        rx_msg_lost[d] = 1;
+        rgl_report::info($sformatf(
+                         "phy_rx of %s: flit %0d, %0d after the commit point with a release backlog of up to %0d flits, may be past the hold slots; receiver messages not judged until the two agree",
+                         inst(
+                             1 - d
+                         ),
+                         s,
+                         dst,
+                         2 * lag + REL_LAG_MARGIN
+                         ));
+      end
     end
     hi_dist = rx_held_n[d] ? (rx_hi[d] - rx_exp_seq[d] + TB_SEQ_MOD) % TB_SEQ_MOD : 0;
     fills = rx_held_n[d] != 0 && dst < hi_dist;
