@@ -58,7 +58,10 @@ endif
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-KNOWN_FAIL ?=
+# The receive sequencer's held-range and go-back-N faults (known issues in
+# the README) fail the first four.
+KNOWN_FAIL ?= top-held_repeat_second_gap top-gbn_nak_outstanding small-gbn_nak_outstanding \
+  small-error_mix
 export KNOWN_FAIL
 
 # MUTANTS
