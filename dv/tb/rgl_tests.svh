@@ -118,6 +118,8 @@ class rgl_tests extends rgl_env;
       "gbn_freed_dense": test_gbn_freed_dense();
       "timer_writes": test_timer_writes();
       "short_retrain_widths": test_short_retrain_widths();
+      "held_repeat_second_gap": test_held_repeat_second_gap();
+      "gbn_nak_outstanding": test_gbn_nak_outstanding();
       default: finish($sformatf("unknown test %s", test_name));
     endcase
     finish("");
@@ -467,4 +469,5 @@ class rgl_tests extends rgl_env;
   `include "rgl_tests_writes.svh"
   `include "rgl_tests_timer_write.svh"
   `include "rgl_tests_short_retrain.svh"
+  `include "rgl_tests_seq_msgs.svh"
 endclass
