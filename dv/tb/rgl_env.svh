@@ -267,8 +267,8 @@ class rgl_env;
         if (last) phy.ch[i].tx_flit = model.tx_asm[i];
       end
       // framing restarts with the first beat after phy_ready rises
-      if (!phy.ready) model.ready_low_at = n;
       if (!phy.ready) begin
+        model.ready_low_any = n;
         model.tx_restart[i] = 1;
         model.ready_low_at[i] = n;
         model.pend_cancel(i, n);

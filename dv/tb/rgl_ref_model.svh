@@ -322,7 +322,7 @@ class rgl_ref_model;
   int nak_retry[2] = '{`RGL_DEF_NAK_RETRY, `RGL_DEF_NAK_RETRY};
   int nak_retry_prev[2] = '{`RGL_DEF_NAK_RETRY, `RGL_DEF_NAK_RETRY};
   longint nr_write_at[2] = '{-1, -1};
-  longint ready_low_at = -1;  // last cycle with phy_ready low
+  longint ready_low_any = -1;  // last cycle with phy_ready low, either end out of reset
   int msg_epoch;  // moves at every reset, link exit and entry
   longint hr_since[2] = '{-1, -1};  // by direction: c missing and c + 1 held since
   longint hr_jump_at[2] = '{-1, -1};  // by direction: last move of c onto a second gap
@@ -1545,7 +1545,7 @@ class rgl_ref_model;
       held_sent[i]  = cyc;
       held_epoch[i] = msg_epoch;
     end else if (!nak && !first && t0 >= 0 && hr > 0 && cyc >= t0 + hr && hr_reported[i] != t0 &&
-                 held_epoch[i] == msg_epoch && hr_write_at[i] + 4 < t0 && ready_low_at < t0 &&
+                 held_epoch[i] == msg_epoch && hr_write_at[i] + 4 < t0 && ready_low_any < t0 &&
                  hr_since[d] >= 0 && hr_since[d] <= t0 && hr_since[d] + MSG_SETTLE <= f &&
                  msg_followed(i, d, f)) begin
       st_hr_judged[i]++;
@@ -1570,7 +1570,7 @@ class rgl_ref_model;
     end
     // a held range in time counts as judged once its due flit is reached
     if (held && t0 >= 0 && hr > 0 && cyc >= t0 + hr && held_epoch[i] == msg_epoch &&
-        hr_write_at[i] + 4 < t0 && ready_low_at < t0 && hr_since[d] >= 0 && hr_since[d] <= t0 &&
+        hr_write_at[i] + 4 < t0 && ready_low_any < t0 && hr_since[d] >= 0 && hr_since[d] <= t0 &&
         hr_since[d] + MSG_SETTLE <= f && msg_followed(i, d, f)) begin
       st_hr_judged[i]++;
       if (hr_jump_at[d] >= 0 && f - hr_jump_at[d] <= 64) st_hr_jump_judged[i]++;
