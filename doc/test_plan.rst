@@ -500,7 +500,14 @@ yet, and known means that it runs and fails for a listed known issue.
        a nak whose last beat is on ``phy_tx`` at or after the last one's
        send cycle plus ``HELD_REPEAT``. Each crossing of a width change is
        counted by the widths of the two flits, and credit updates sent at
-       every width are checked by the reference model
+       every width are checked by the reference model. Every copy of the
+       kept-bad flit is lost, and a resent copy would take an L0p message of
+       its sender with it (a lost echo leaves the ends at different widths
+       until retraining). The copies during the changes answer the
+       receiver's nak retries, which come ``NAK_RETRY`` apart, so a change
+       that could still be under way when the next copy is due waits until
+       that copy has been sent. Here and in timers_nak_retry, a copy that
+       carries an L0p message fails the test
      - passes
    * - timers_nak_retry
      - the same hole with ``HELD_REPEAT`` 255, the holding end's naks lost on

@@ -93,6 +93,8 @@ class rgl_channel;
   bit [9:0] last_ack;
   int tgt_hits;
   int tgt_hit_seq = -1;  // sequence number of the last payload flit hit
+  longint tgt_hit_cycle = -1;  // cycle of the last beat of the last flit hit
+  bit tgt_no_l0p;  // a hit on a flit that carries an L0p message is an error
 
   // BEATS OF THE FLIT BEING PUSHED
   // A target is decided at the last beat of a flit. A byte it corrupts in an
@@ -283,6 +285,7 @@ class rgl_channel;
     tgt_mode = mode;
     tgt_left = n;
     tgt_seq  = seq;
+    tgt_no_l0p = 0;
   endfunction
 
   // one lane carries noise until the given cycle
@@ -500,6 +503,7 @@ class rgl_channel;
     if (hit) begin
       tgt_left--;
       tgt_hits++;
+      tgt_hit_cycle = push_cycle;
       if (lp.count != 0 && lp.count <= TB_PAY_WORDS) tgt_hit_seq = lp.seq;
       rgl_report::info($sformatf(
                        "%s: targeted corruption of a flit (count %0d seq %0d ack %0d message %h)",
@@ -509,6 +513,14 @@ class rgl_channel;
                        lp.ack,
                        lp.msg
                        ));
+      if (tgt_no_l0p && lp.msg[`RGL_MSG_KIND] == `RGL_KIND_CTRL &&
+          lp.msg[`RGL_MSG_SUB] == `RGL_SUB_L0P)
+        rgl_report::error($sformatf(
+                          "%s: the flit made bad in cycle %0d carries the L0p message %h, which is lost with it",
+                          name,
+                          push_cycle,
+                          lp.msg
+                          ));
     end
     return hit;
   endfunction

@@ -172,11 +172,58 @@ task test_timers_across_widths();
   drain(20000);
 endtask
 
+// COPIES OF THE HOLE
+// A resent flit carries a fresh message (Transmitter), so an L0p message that
+// rides in a copy of the hole is lost with it, and a lost echo leaves the
+// ends at different widths until a retraining (L0p) that BAD_LIMIT 0 never
+// asks for. The channel reports such a copy as an error. With the naks of rx
+// getting through, the copies during the changes answer the retries of rx,
+// whose expiries fall NAK_RETRY apart because the release pointer cannot
+// move. A change that could still be under way when the next copy is due
+// waits until that copy has been sent.
+localparam int TM_CHANGE_SPAN = 1500;  // request to idle, one change, with margin
+localparam int TM_COPY_SLACK = 400;  // spread of a copy's delay after the expiry
+
+task tm_hole_clear_of_copy(int v, int k, int tx, int s, int nak_retry, int copies);
+  longint last, due, limit, from;
+  int seen;
+  seen = phy.ch[tx].tgt_hits;
+  last = seen != copies ? phy.ch[tx].tgt_hit_cycle : now;
+  due  = last + nak_retry;
+  if (now + TM_CHANGE_SPAN < due - TM_COPY_SLACK) return;
+  from  = now;
+  limit = due + TM_COPY_SLACK + 1000;
+  while (phy.ch[tx].tgt_hits == seen) begin
+    if (now > limit) begin
+      finish($sformatf(
+             "round %0d: no copy of flit %0d sent by cycle %0d, NAK_RETRY %0d after the last in cycle %0d",
+             v,
+             s,
+             now,
+             nak_retry,
+             last
+             ));
+      return;
+    end
+    wait_cycles(1);
+  end
+  wait_cycles(TM_COPY_SLACK);
+  rgl_report::info($sformatf(
+                   "round %0d: change %0d held back from cycle %0d to %0d, after the copy of flit %0d sent in cycle %0d",
+                   v,
+                   k,
+                   from,
+                   now,
+                   s,
+                   phy.ch[tx].tgt_hit_cycle
+                   ));
+endtask
+
 // One round with a hole open at rx while the link goes through seq. The
 // naks of rx are lost on the way when naks_lost is set.
 task tm_hole_round(int v, int rx, int hr, int nak_retry, bit naks_lost, const ref int seq[$],
                    input int delay, int packets);
-  int tx, s, h, base[2], taken[2], from, who;
+  int tx, s, h, base[2], taken[2], from, who, copies;
   longint settle, t0, t1;
   tx = 1 - rx;
   xt_quiet(4000, $sformatf("before round %0d", v));
@@ -190,6 +237,8 @@ task tm_hole_round(int v, int rx, int hr, int nak_retry, bit naks_lost, const re
   // the hole: the second new flit of tx from now
   s = (model.tx_next_seq[tx] + 1) % TB_SEQ_MOD;
   phy.ch[tx].target(rgl_channel::TGT_SEQ, 1000000, s);
+  phy.ch[tx].tgt_no_l0p = 1;
+  copies = phy.ch[tx].tgt_hits;
   if (naks_lost) phy.ch[rx].target(rgl_channel::TGT_NAK, 1000000);
   set_traffic(0, 0, 24, 64, 100, 0);
   src[tx].max_packets = src[tx].generated + packets;
@@ -229,6 +278,7 @@ task tm_hole_round(int v, int rx, int hr, int nak_retry, bit naks_lost, const re
   src[rx].enable = !naks_lost;
   wait_cycles(delay + 4 * hr + 100);
   foreach (seq[k]) begin
+    if (!naks_lost) tm_hole_clear_of_copy(v, k, tx, s, nak_retry, copies);
     from = l0p_code_of(model.tx_w[0]);
     who  = k % 2 == 0 ? rx : tx;
     l0p_change(who, seq[k], $sformatf("round %0d, change %0d by %s, %s to %s", v, k,
@@ -245,6 +295,13 @@ task tm_hole_round(int v, int rx, int hr, int nak_retry, bit naks_lost, const re
                       v,
                       tm_low[0]
                       ));
+  rgl_report::info($sformatf(
+                   "round %0d: %0d copies of flit %0d sent, the last in cycle %0d",
+                   v,
+                   phy.ch[tx].tgt_hits - copies,
+                   s,
+                   phy.ch[tx].tgt_hit_cycle
+                   ));
   if (naks_lost) tm_judge_naks(v, rx, nak_retry, s, settle);
   else tm_judge_held(v, rx, hr, s, h, settle);
 
