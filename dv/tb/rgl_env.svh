@@ -268,6 +268,7 @@ class rgl_env;
       end
       // framing restarts with the first beat after phy_ready rises
       if (!phy.ready) begin
+        model.ready_low_any = n;
         model.tx_restart[i] = 1;
         model.ready_low_at[i] = n;
         model.pend_cancel(i, n);
