@@ -168,17 +168,29 @@ its path short:
 * Each flag's value after a restart at the nak, after a step and while the
   pointer holds comes from early terms, and these three terms only select.
 
-The number to resend is found in the same cycle. Every flagged entry sets the
-spot of its own number, one of 1024, through the top bits of the number its
-row holds, so no spot depends on the pointer. The flagged numbers lie within
-512 after the pointer, so the first is the lowest spot set in the pointer's
-half of the number space, or, if that half has none, the lowest in the other
-half. Only the pointer's top bit selects between the two halves. A tree of
-pairs searches each half and carries the side entry that set the spot with
-the index. The number goes to T2 and moves the pointer onto it with the
-resent bit set, so no increment follows the search. A go-back-N nak that
-counts and names that flit in the same cycle clears the resent bit one cycle
-later, by a compare of registers, and has already kept its flag.
+The number to resend is found in the same cycle. A row holds only numbers
+whose low bits are its index, so a number splits into its row and its page,
+the bits above the index (two on the large build, four on the small build).
+The flagged numbers lie within 512 after the pointer, so the first is the
+lowest flagged number in the pointer's half of the number space, or, if that
+half has none, the lowest in the other half. Every page finds its lowest
+flagged row by a prefix OR over the rows, all pages in parallel, and the
+lowest page that has one is chosen, the pages of the pointer's half first.
+Only the pointer's top bit enters the search, in the order of the pages and
+of the side entries.
+
+The two side entries are ordered against every row beside the row search. A
+row is resent only if it is the first row and no flagged side entry lies at
+or before it. A side entry is resent only if no flagged row lies in a page
+before its own or below it in its own page, and no other flagged side entry
+lies before it. The result is a one-hot vector over the rows, which clears
+the flag of the resent row directly, and the number is encoded from it
+apart, for T2 and the pointer. A decision that finds no flagged entry loads
+511 as the number into T2, where it is not sequenced. The number goes to T2
+and moves the pointer onto it with the resent bit set, so no increment
+follows the search. A go-back-N nak that counts and names that flit in the
+same cycle clears the resent bit one cycle later, by a compare of registers,
+and has already kept its flag.
 
 The search reads the registered rows, so an ack or held range that took
 effect in the cycle before is already seen, and a freed run costs no slot. A

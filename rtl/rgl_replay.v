@@ -70,9 +70,9 @@ module rgl_replay #(
   localparam SMALL = (LANES >= 16) ? 0 : 1;
   localparam BEATS = `RGL_BEATS;
   localparam BEAT_ROW_W = ROW_W + `RGL_BEAT_W;
-  // every sequence number has a spot of its own in the go-back-N search
-  localparam SPOTS = 1 << SEQ_W;
-  localparam HALF_SPOTS = SPOTS / 2;
+  // the go-back-N search takes a number as its page (the bits above the row index) and row
+  localparam PAGE_W = SEQ_W - ROW_W;
+  localparam PAGES = 1 << PAGE_W;
   localparam HALF_W = SEQ_W - 1;
 
   localparam [1:0] KIND_NOP = 2'd0;
@@ -84,33 +84,20 @@ module rgl_replay #(
 
   `include "rgl_seq.vh"
 
-  // Lowest spot set in a half, by a tree of pairs, below a found bit and with the
-  // side entries that set it. The side bits ride along with the index, so the entry
-  // found is known as early as the number.
-  function [SIDE+HALF_W:0] lowest_spot;
-    input [HALF_SPOTS-1:0] half;
-    input [SIDE*HALF_SPOTS-1:0] half_side;
-    reg [HALF_SPOTS-1:0] found;
-    reg [SIDE+HALF_W-1:0] index[0:HALF_SPOTS-1];
-    integer level;
-    integer node;
-    integer entry;
+  // Lowest row set, one-hot, by a prefix OR of the rows below each row
+  function [ROWS-1:0] lowest_row;
+    input [ROWS-1:0] rows;
+    reg [ROWS-1:0] below;
+    integer step;
+    integer position;
     begin
-      found = half;
-      for (node = 0; node < HALF_SPOTS; node = node + 1) begin
-        index[node] = {SIDE + HALF_W{1'b0}};
-        for (entry = 0; entry < SIDE; entry = entry + 1) begin
-          index[node][HALF_W+entry] = half_side[entry*HALF_SPOTS+node];
+      below = {rows[ROWS-2:0], 1'b0};
+      for (step = 1; step < ROWS; step = step * 2) begin
+        for (position = ROWS - 1; position >= step; position = position - 1) begin
+          below[position] = below[position] | below[position-step];
         end
       end
-      for (level = 0; level < HALF_W; level = level + 1) begin
-        for (node = 0; node < (HALF_SPOTS >> (level + 1)); node = node + 1) begin
-          index[node] = found[2*node] ? index[2*node] :
-              (index[2*node+1] | ({{(SIDE + HALF_W - 1) {1'b0}}, 1'b1} << level));
-          found[node] = found[2*node] | found[2*node+1];
-        end
-      end
-      lowest_spot = {found[0], index[0]};
+      lowest_row = rows & ~below;
     end
   endfunction
 
@@ -256,45 +243,141 @@ module rgl_replay #(
   // The flit that the go-back-N resends is the first stored one from its position,
   // found from the registered rows, so flits freed or written up to the last cycle
   // count. A row or side entry is a candidate while its go-back-N flag is set, and the
-  // decision needs only the OR of the candidates. A candidate sets the spot of its
-  // own number, and the candidates lie within half the sequence space after the
-  // pointer, so the first is the lowest spot set in the pointer's half, or the lowest
-  // in the other half if its own has none.
+  // decision needs only the OR of the candidates. The candidates lie within half the
+  // sequence space after the pointer, so the first is the lowest number in the
+  // pointer's half, or the lowest in the other half if its own has none.
+  // A row holds the numbers of its index, so the rows are searched page by page in
+  // parallel, and the pointer's top bit only orders the pages and the side entries.
   // A go-back-N nak that names the flit resent in the same cycle moves the position
   // back onto it. The compare is made here, a cycle later, on registers.
   wire gbn_past = gbn_past_reg & ~(gbn_fix_reg & (gbn_fix_seq_reg == gbn_ptr_reg));
-  reg [ROWS-1:0] row_cand;
-  reg [SIDE-1:0] side_cand;
-  reg [SPOTS-1:0] spots;
-  reg [SIDE*SPOTS-1:0] side_spots;
+  wire gbn_half = gbn_ptr_reg[SEQ_W-1];
+  wire [ROWS-1:0] row_cand = row_valid_reg & gbn_ahead_reg;
+  wire [SIDE-1:0] side_cand = side_valid_reg & gbn_side_ahead_reg;
+  reg [PAGES-1:0] row_page[0:ROWS-1];  // one-hot
   integer n;
 
   always @(*) begin
-    row_cand  = row_valid_reg & gbn_ahead_reg;
-    side_cand = side_valid_reg & gbn_side_ahead_reg;
-    for (n = 0; n < SPOTS; n = n + 1) begin
-      side_spots[n] = side_cand[0] & (side_seq_reg[0] == n[SEQ_W-1:0]);
-      side_spots[SPOTS+n] = side_cand[1] & (side_seq_reg[1] == n[SEQ_W-1:0]);
-      spots[n] = (row_cand[n[ROW_W-1:0]] &
-          (row_seq_reg[n[ROW_W-1:0]][SEQ_W-1:ROW_W] == n[SEQ_W-1:ROW_W])) |
-          side_spots[n] | side_spots[SPOTS+n];
+    for (n = 0; n < ROWS; n = n + 1) begin
+      row_page[n] = {{(PAGES - 1) {1'b0}}, 1'b1} << row_seq_reg[n][SEQ_W-1:ROW_W];
     end
   end
 
+  // first row of each page, and its index
+  wire [PAGES*ROWS-1:0] page_first;
+  wire [PAGES*ROW_W-1:0] page_first_row;
+  wire [PAGES-1:0] page_any;
+  genvar page;
+  genvar row;
+
+  generate
+    for (page = 0; page < PAGES; page = page + 1) begin : g_page
+      wire [ROWS-1:0] page_rows;
+      wire [ROWS-1:0] first;
+      reg [ROW_W-1:0] first_index;
+      integer index;
+
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        assign page_rows[row] = row_cand[row] & row_page[row][page];
+      end
+      assign page_any[page] = |page_rows;
+      assign first = lowest_row(page_rows);
+
+      always @(*) begin
+        first_index = {ROW_W{1'b0}};
+        for (index = 0; index < ROWS; index = index + 1) begin
+          first_index = first_index | ({ROW_W{first[index]}} & index[ROW_W-1:0]);
+        end
+      end
+
+      assign page_first[page*ROWS+:ROWS] = first;
+      assign page_first_row[page*ROW_W+:ROW_W] = first_index;
+    end
+  endgenerate
+
+  // Lowest page with a candidate, the pages of the pointer's half first
+  localparam [PAGES-1:0] UPPER_PAGES = {PAGES{1'b1}} << (PAGES / 2);
+  reg [PAGES-1:0] page_below;
+  reg [PAGES-1:0] page_earlier;
+  reg [PAGES-1:0] page_lowest;
+  reg [ROWS-1:0] row_first;
+  reg [ROW_W-1:0] first_row;
+  reg [PAGE_W-1:0] first_page;
+  integer p;
+
+  always @(*) begin
+    row_first  = {ROWS{1'b0}};
+    first_row  = {ROW_W{1'b0}};
+    first_page = {PAGE_W{1'b0}};
+    for (p = 0; p < PAGES; p = p + 1) begin
+      page_below = ~({PAGES{1'b1}} << p);
+      if (!gbn_half) page_earlier = page_below;
+      else if (p >= PAGES / 2) page_earlier = page_below & UPPER_PAGES;
+      else page_earlier = page_below | UPPER_PAGES;
+      page_lowest[p] = page_any[p] & ~|(page_any & page_earlier);
+      row_first = row_first | ({ROWS{page_lowest[p]}} & page_first[p*ROWS+:ROWS]);
+      first_row = first_row | ({ROW_W{page_lowest[p]}} & page_first_row[p*ROW_W+:ROW_W]);
+      first_page = first_page | ({PAGE_W{page_lowest[p]}} & p[PAGE_W-1:0]);
+    end
+  end
+
+  // Each side entry is ordered against every row beside the row search, by the pages
+  // it comes before and the rows of its own page at or after it. A side entry on the
+  // number of the first row wins over it, as both name one flit. A side entry is
+  // first if no candidate row lies in a page before its own or below it in its own.
+  wire [SIDE-1:0] side_in_half;
+  reg [SEQ_W-1:0] side_order[0:SIDE-1];
+  reg [PAGES-1:0] side_pages_after;
+  reg [PAGES-1:0] side_pages_before;
+  reg [PAGES-1:0] side_page_own;
+  reg [ROWS-1:0] side_rows_below;
+  reg side_sooner;
+  reg [SIDE*ROWS-1:0] side_before_row;
+  reg [SIDE-1:0] rows_before_side;
+  reg [ROWS-1:0] row_win;
+  reg [SIDE-1:0] side_win;
+  integer e;
+
+  assign side_in_half[0] = side_seq_reg[0][SEQ_W-1] == gbn_half;
+  assign side_in_half[1] = side_seq_reg[1][SEQ_W-1] == gbn_half;
+
+  always @(*) begin
+    for (e = 0; e < SIDE; e = e + 1) begin
+      side_order[e] = {~side_in_half[e], side_seq_reg[e][SEQ_W-2:0]};
+      for (p = 0; p < PAGES; p = p + 1) begin
+        side_page_own[p] = side_seq_reg[e][SEQ_W-1:ROW_W] == p[PAGE_W-1:0];
+        if (side_seq_reg[e][SEQ_W-1] != p[PAGE_W-1]) begin
+          side_pages_after[p]  = side_in_half[e];
+          side_pages_before[p] = ~side_in_half[e];
+        end else begin
+          side_pages_after[p]  = side_seq_reg[e][SEQ_W-1:ROW_W] < p[PAGE_W-1:0];
+          side_pages_before[p] = p[PAGE_W-1:0] < side_seq_reg[e][SEQ_W-1:ROW_W];
+        end
+      end
+      for (n = 0; n < ROWS; n = n + 1) begin
+        side_sooner = |(row_page[n] & (side_pages_after |
+            (side_page_own & {PAGES{side_seq_reg[e][ROW_W-1:0] <= n[ROW_W-1:0]}})));
+        side_before_row[e*ROWS+n] = side_cand[e] & side_sooner;
+        side_rows_below[n] = row_cand[n] & |(row_page[n] & side_page_own) &
+            (n[ROW_W-1:0] < side_seq_reg[e][ROW_W-1:0]);
+      end
+      rows_before_side[e] = |(page_any & side_pages_before) | |side_rows_below;
+    end
+    row_win = row_first & ~side_before_row[0+:ROWS] & ~side_before_row[ROWS+:ROWS];
+    side_win[0] = side_cand[0] & ~rows_before_side[0] &
+        ~(side_cand[1] & (side_order[1] < side_order[0]));
+    side_win[1] = side_cand[1] & ~rows_before_side[1] &
+        ~(side_cand[0] & (side_order[0] < side_order[1]));
+  end
+
   wire gbn_stored = (|row_cand) | (|side_cand);
-  wire [SIDE+HALF_W:0] lowest_low = lowest_spot(
-      spots[HALF_SPOTS-1:0], {side_spots[SPOTS+:HALF_SPOTS], side_spots[0+:HALF_SPOTS]}
-  );
-  wire [SIDE+HALF_W:0] lowest_high = lowest_spot(
-      spots[SPOTS-1:HALF_SPOTS],
-      {side_spots[SPOTS+HALF_SPOTS+:HALF_SPOTS], side_spots[HALF_SPOTS+:HALF_SPOTS]}
-  );
-  wire gbn_high = lowest_high[SIDE+HALF_W] & (gbn_ptr_reg[SEQ_W-1] | ~lowest_low[SIDE+HALF_W]);
-  wire [SIDE+HALF_W-1:0] gbn_lowest = gbn_high ? lowest_high[SIDE+HALF_W-1:0] :
-      lowest_low[SIDE+HALF_W-1:0];
-  wire [SEQ_W-1:0] gbn_eff = {gbn_high, gbn_lowest[HALF_W-1:0]};
-  wire gbn_in_side0 = gbn_lowest[HALF_W];
-  wire gbn_in_side1 = gbn_lowest[HALF_W+1];
+  wire gbn_in_side0 = side_win[0];
+  wire gbn_in_side1 = side_win[1];
+  wire [SEQ_W-1:0] row_found = {first_page, first_row};
+  // Every slot decision loads the number into t2_seq_reg, so with no candidate it is
+  // held at a fixed value, the top of the lower half.
+  wire [SEQ_W-1:0] gbn_eff = gbn_in_side0 ? side_seq_reg[0] : gbn_in_side1 ? side_seq_reg[1] :
+      (|row_cand) ? row_found : {1'b0, {HALF_W{1'b1}}};
 
   // T2 WRITE
   wire t2_write = t2_valid_reg & (t2_kind_reg == KIND_NEW) & pk_share_valid & pk_flit_done &
@@ -407,7 +490,6 @@ module rgl_replay #(
   wire step_fix = ack_ok ? fix_if_ack : fix_if_none;
   wire write_ahead = restart_now | gbn_step | ptr_acked |
       (~seq_before(next_reg, gbn_ptr_reg) & ~(gbn_past & (next_reg == gbn_ptr_reg)));
-  wire step_row = gbn_step & ~gbn_in_side0 & ~gbn_in_side1;
   wire [SIDE-1:0] step_side = {SIDE{gbn_step}} & {gbn_in_side1, gbn_in_side0};
   wire head_ahead = gbn_ahead_reg[queue_head_seq[ROW_W-1:0]];
   wire head_from_nak = ~seq_before(queue_head_seq, nak_seq);
@@ -415,14 +497,24 @@ module rgl_replay #(
   reg [SIDE-1:0] side_ahead_next;
   reg row_from_nak;
   reg row_hit;
+  reg row_written;
+  reg ahead_hold;
+  reg ahead_step;
+  reg ahead_kept;
+  reg ahead_taken;
   integer f;
 
+  // the search result selects last, between a row's flag if it is resent and if not
   always @(*) begin
     for (f = 0; f < ROWS; f = f + 1) begin
       row_from_nak = ~seq_before(row_seq_reg[f], nak_seq);
-      row_hit = step_row & (gbn_eff[ROW_W-1:0] == f[ROW_W-1:0]);
-      ahead_next[f] = flags_set | (flags_restart ? row_from_nak : gbn_ahead_reg[f] & ~row_hit) |
-          (step_fix & gbn_ahead_reg[f] & row_hit & row_from_nak);
+      row_written = t2_write & (next_reg[ROW_W-1:0] == f[ROW_W-1:0]);
+      ahead_hold = flags_set | (flags_restart ? row_from_nak : gbn_ahead_reg[f]);
+      ahead_step = flags_set | (flags_restart & row_from_nak) |
+          (step_fix & gbn_ahead_reg[f] & row_from_nak);
+      ahead_kept = row_written ? write_ahead : ahead_hold;
+      ahead_taken = row_written ? write_ahead : gbn_step ? ahead_step : ahead_hold;
+      ahead_next[f] = row_win[f] ? ahead_taken : ahead_kept;
     end
     for (f = 0; f < SIDE; f = f + 1) begin
       row_from_nak = ~seq_before(side_seq_reg[f], nak_seq);
@@ -431,7 +523,6 @@ module rgl_replay #(
           (flags_restart ? row_from_nak : gbn_side_ahead_reg[f] & ~row_hit) |
           (step_fix & gbn_side_ahead_reg[f] & row_hit & row_from_nak);
     end
-    if (t2_write) ahead_next[next_reg[ROW_W-1:0]] = write_ahead;
     // a copy is decided only with a selective resend, never with a step
     if (decide && sel_copy) begin
       side_ahead_next[sel_copy_index] = flags_set | (flags_restart ? head_from_nak : head_ahead);
