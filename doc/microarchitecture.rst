@@ -181,16 +181,16 @@ of the side entries.
 
 The two side entries are ordered against every row beside the row search. A
 row is resent only if it is the first row and no flagged side entry lies at
-or before it. A side entry is resent only if no flagged row lies in a page
-before its own or below it in its own page, and no other flagged side entry
-lies before it. The result is a one-hot vector over the rows, which clears
-the flag of the resent row directly, and the number is encoded from it
-apart, for T2 and the pointer. A decision that finds no flagged entry loads
-511 as the number into T2, where it is not sequenced. The number goes to T2
-and moves the pointer onto it with the resent bit set, so no increment
-follows the search. A go-back-N nak that counts and names that flit in the
-same cycle clears the resent bit one cycle later, by a compare of registers,
-and has already kept its flag.
+or before it. A side entry is resent only if no page before its own holds a
+flagged row, the first flagged row of its own page is not below it, and no
+other flagged side entry lies before it. The result is a one-hot vector over
+the rows, which clears the flag of the resent row directly, and the number
+is encoded from it apart, for T2 and the pointer. A decision that finds no
+flagged entry loads 511 as the number into T2, where it is not sequenced.
+The number goes to T2 and moves the pointer onto it with the resent bit set,
+so no increment follows the search. A go-back-N nak that counts and names
+that flit in the same cycle clears the resent bit one cycle later, by a
+compare of registers, and has already kept its flag.
 
 The search reads the registered rows, so an ack or held range that took
 effect in the cycle before is already seen, and a freed run costs no slot. A

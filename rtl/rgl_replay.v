@@ -324,13 +324,14 @@ module rgl_replay #(
   // Each side entry is ordered against every row beside the row search, by the pages
   // it comes before and the rows of its own page at or after it. A side entry on the
   // number of the first row wins over it, as both name one flit. A side entry is
-  // first if no candidate row lies in a page before its own or below it in its own.
+  // first if no page before its own has a candidate and the first row of its own
+  // page is not below it, so its test takes the page results and no row.
   wire [SIDE-1:0] side_in_half;
   reg [SEQ_W-1:0] side_order[0:SIDE-1];
   reg [PAGES-1:0] side_pages_after;
   reg [PAGES-1:0] side_pages_before;
   reg [PAGES-1:0] side_page_own;
-  reg [ROWS-1:0] side_rows_below;
+  reg [PAGES-1:0] page_first_below;
   reg side_sooner;
   reg [SIDE*ROWS-1:0] side_before_row;
   reg [SIDE-1:0] rows_before_side;
@@ -353,15 +354,14 @@ module rgl_replay #(
           side_pages_after[p]  = side_seq_reg[e][SEQ_W-1:ROW_W] < p[PAGE_W-1:0];
           side_pages_before[p] = p[PAGE_W-1:0] < side_seq_reg[e][SEQ_W-1:ROW_W];
         end
+        page_first_below[p] = page_first_row[p*ROW_W+:ROW_W] < side_seq_reg[e][ROW_W-1:0];
       end
       for (n = 0; n < ROWS; n = n + 1) begin
         side_sooner = |(row_page[n] & (side_pages_after |
             (side_page_own & {PAGES{side_seq_reg[e][ROW_W-1:0] <= n[ROW_W-1:0]}})));
         side_before_row[e*ROWS+n] = side_cand[e] & side_sooner;
-        side_rows_below[n] = row_cand[n] & |(row_page[n] & side_page_own) &
-            (n[ROW_W-1:0] < side_seq_reg[e][ROW_W-1:0]);
       end
-      rows_before_side[e] = |(page_any & side_pages_before) | |side_rows_below;
+      rows_before_side[e] = |(page_any & (side_pages_before | (side_page_own & page_first_below)));
     end
     row_win = row_first & ~side_before_row[0+:ROWS] & ~side_before_row[ROWS+:ROWS];
     side_win[0] = side_cand[0] & ~rows_before_side[0] &
@@ -488,7 +488,8 @@ module rgl_replay #(
   wire flags_restart = ack_ok ? restart_if_ack : restart_if_none;
   wire flags_set = ack_ok ? set_if_ack : set_if_none;
   wire step_fix = ack_ok ? fix_if_ack : fix_if_none;
-  wire write_ahead = restart_now | gbn_step | ptr_acked |
+  // a row written in a step is always ahead, so only the other outcome is formed
+  wire write_ahead = restart_now | ptr_acked |
       (~seq_before(next_reg, gbn_ptr_reg) & ~(gbn_past & (next_reg == gbn_ptr_reg)));
   wire [SIDE-1:0] step_side = {SIDE{gbn_step}} & {gbn_in_side1, gbn_in_side0};
   wire head_ahead = gbn_ahead_reg[queue_head_seq[ROW_W-1:0]];
@@ -504,7 +505,8 @@ module rgl_replay #(
   reg ahead_taken;
   integer f;
 
-  // the search result selects last, between a row's flag if it is resent and if not
+  // The step selects last, because it fans out to every row, and the search result
+  // selects just before it.
   always @(*) begin
     for (f = 0; f < ROWS; f = f + 1) begin
       row_from_nak = ~seq_before(row_seq_reg[f], nak_seq);
@@ -513,8 +515,8 @@ module rgl_replay #(
       ahead_step = flags_set | (flags_restart & row_from_nak) |
           (step_fix & gbn_ahead_reg[f] & row_from_nak);
       ahead_kept = row_written ? write_ahead : ahead_hold;
-      ahead_taken = row_written ? write_ahead : gbn_step ? ahead_step : ahead_hold;
-      ahead_next[f] = row_win[f] ? ahead_taken : ahead_kept;
+      ahead_taken = row_written | (row_win[f] ? ahead_step : ahead_hold);
+      ahead_next[f] = gbn_step ? ahead_taken : ahead_kept;
     end
     for (f = 0; f < SIDE; f = f + 1) begin
       row_from_nak = ~seq_before(side_seq_reg[f], nak_seq);
