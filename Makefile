@@ -59,7 +59,9 @@ endif
 # KNOWN_FAIL lists checks (such as top-latency) that fail for a known issue.
 # They still run and print KNOWN NAME instead of FAIL NAME, and do not fail
 # the target. A listed check that passes prints PASS as usual.
-KNOWN_FAIL ?=
+# top-credits_update_loss: a held range late while the commit point walks
+# (known issues in the README)
+KNOWN_FAIL ?= top-credits_update_loss
 export KNOWN_FAIL
 
 # MUTANTS

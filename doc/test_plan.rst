@@ -218,7 +218,8 @@ yet, and known means that it runs and fails for a listed known issue.
        clear, no posted packet is accepted, the other classes flow), then
        none (flags and traffic recover). Every charge is checked against the
        limits the sender received
-     - passes
+     - known on the large build (a held range late while the commit point
+       walks), passes on the small build
    * - unit-packer
      - compaction, queue and placement against an independent model, every
        width, both builds
